@@ -1,0 +1,54 @@
+# ============================================================================
+# Makefile : lint, test, elab and sign-off targets
+# ============================================================================
+
+BUILDS      := large small layout
+BUILD_DIR   := build
+JOBS        ?= $(shell nproc)
+
+include tools/flow.mk
+include dv/tests.mk
+
+.PHONY: all lint test elab model synth pnr clean hash-tables
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Generated constant tables
+# ----------------------------------------------------------------------------
+hash-tables:
+	python3 scripts/gen_hash_tables.py
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every build
+# ----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --timing -Irtl lint/verilator.vlt -F rtl/dmsn_$*.f \
+	  -F rtl/checkers/dmsn_checkers.f --top-module dmsn_top_$*
+	slang --top dmsn_top_$* -F rtl/dmsn_$*.f -F rtl/checkers/dmsn_checkers.f -Weverything \
+	  -Wno-unused-def -Wno-unused-but-set-net -Wno-unused-param
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test:
+	@rm -rf $(BUILD_DIR)/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS)) || true
+	python3 scripts/check_results.py dv/known_failing.txt \
+	  $(foreach t,$(TESTS),$(BUILD_DIR)/test/$(t)/results.xml)
+
+test-%:
+	@echo "== $*"
+	@SEED=$(or $($*_SEED),1) $(SIM_COCOTB) $(BUILD_DIR)/test/$* $($*_TOP) $($*_DIR) \
+	  $($*_MODULE) $($*_FILES) > $(BUILD_DIR)/test-$*.log 2>&1 || true
+	@python3 scripts/check_results.py dv/known_failing.txt $(BUILD_DIR)/test/$*/results.xml
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD_DIR)

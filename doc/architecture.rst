@@ -1,0 +1,182 @@
+==================================
+Damson-DPI Microarchitecture
+==================================
+
+.. sectnum::
+
+The scanner has two stages. The filter stage tests every byte position of
+every beat against one Bloom filter per suffix class and never stalls on its
+own account. The verification stage looks each candidate up in an on-chip
+bucket table, reads the records whose fingerprints agree through a record
+cache, and compares each exactly against the payload held in the history
+buffer. Results are put back in order and sent after the payload. The block
+follows the paper "Implementation Results of Bloom Filters for String
+Matching" (sections 1.2 to 3) in its two-stage split and its update order,
+and departs from it in three ways: the byte pipeline never pauses, one filter
+serves each suffix class instead of each length, and record chains live on
+chip so that all agreeing records are read at once.
+
+Block Diagram
+=============
+
+The diagram shows the units and the main flows between them.
+
+::
+
+  s_axis -> ingress -> window -> hash -> bloom -> collector -> tracker -> cache -> axi_read -> m_axi
+             |  ^                          ^                    |   ^      |         ^
+             |  | credit, rate match       | filter writes      |   |      v         |
+             v  |                          |                    v   |   compare <-- history
+          history ----------------> release (reorder, report) <-+   |                ^
+                                      |                             |                |
+                                    m_axis              command engine -- ring reads-+
+                                                        registers (s_axil, irq)
+
+Units
+=====
+
+The table gives each unit's module and storage. Every unit sits in its own
+file and carries its assertions in a bound checker (``rtl/checkers``).
+
+=============== ================== =========================================================
+Unit            Module             Storage
+=============== ================== =========================================================
+Ingress         ``dmsn_ingress``   Flow context RAM (tail, carried count, expected sequence,
+                                   valid), tag and line counters
+Window          ``dmsn_window``    15 bytes of history in flops
+Hash            ``dmsn_hash``      Pipeline flops
+Bloom array     ``dmsn_bloom``     9 filters x 8 segments x (2 x copies + 1) RAMs of
+                                   64 x 64 bits
+Collector       ``dmsn_collector`` Hit FIFO
+History         ``dmsn_history``   Line RAM (two read copies), packet table
+Tracker         ``dmsn_tracker``   Bucket table RAM, entries, match store
+Cache           ``dmsn_cache``     Tags, data RAM with two read ports, fill table, landing
+                                   buffers
+Comparator      ``dmsn_compare``   Pipeline flops
+Release         ``dmsn_release``   Reorder RAM, two report slots
+Command engine  ``dmsn_command``   Descriptor prefetch buffer
+AXI read port   ``dmsn_axi_read``  Flops
+Registers       ``dmsn_regs``      Flops, counter snapshot
+=============== ================== =========================================================
+
+Unit Interfaces
+===============
+
+The types named here are in ``rtl/dmsn_pkg.sv`` and the connections in
+``rtl/dmsn_top.sv``. Signals are named source, destination, meaning.
+
+Front pipeline
+--------------
+
+Ingress, window, hash and Bloom array form a fixed pipeline with a valid bit
+and no stall. A beat is accepted at the input only when the collector can take
+it, so the collector never drops one. Ingress holds ``COLLECTOR_DEPTH``
+credits, spends one for every beat it sends down the pipeline, and the
+collector returns one (``collector_ingress_credit``, up to two a cycle) for
+every beat it drops for having no hit or removes from its FIFO. Every
+packet's last beat is sent down the pipeline, with no bytes when the packet
+was cut or its last beat was empty.
+
+Window bytes are indexed so that entry ``HISTORY_BYTES + i`` holds beat byte
+``i`` and lower entries hold the bytes before the beat. On a packet's first
+beat the history comes from ``ingress_beat_t.carry``, whose top entry is the
+carried byte just before payload byte 0. Window ``(p, L)`` is valid when
+``p < count`` and ``offset + p - L + 1 >= -carried``.
+
+Collector and tracker
+---------------------
+
+The collector sends one ``candidate_t`` per cycle on a valid/ready channel in
+position order, and class order within a position, and after a packet's last
+candidate one item with ``mark`` set. Each item takes the next reorder slot
+in order; the collector holds ``REORDER_ENTRIES`` credits and release returns
+one per retired slot (``release_collector_free``).
+
+Tracker, cache and comparator
+-----------------------------
+
+The tracker sends up to two lookups a cycle (``tracker_cache_valid``,
+``tracker_cache_lookup``) with one ready. Two lookups sent together belong to
+one candidate. The cache answers on ``cache_compare_lane`` in any order, with
+no backpressure, and two lanes valid in one cycle always belong to one
+candidate (same tag and end position), because the comparator reads one
+history window a cycle. A fill that serves several waiting lookups replays
+them on one lane. The comparator requests the window for the candidate of its
+valid lanes (``compare_history_*``), receives it ``HISTORY_WINDOW_LATENCY``
+cycles later with the packet's ``packet_info_t``, and returns
+``compare_result_t`` per lane to the tracker a fixed number of cycles later.
+Window byte 63 is the byte at the end position, and bytes before the packet's
+carried bytes are undefined.
+
+Reorder writes and drain
+------------------------
+
+The tracker writes each slot's result once (``tracker_release_write``, no
+backpressure), including marks and candidates resolved without an entry. A
+result carries the match count and the first two signature IDs. When the
+count exceeds two, the tracker keeps the entry and its match store until
+release has read the remaining IDs in pairs (``release_tracker_drain_*``,
+answer ``TRACKER_DRAIN_LATENCY`` cycles later) and frees it
+(``release_tracker_free_*``). The match store keeps up to ``REPORT_CAP``
+IDs and saturates the count at ``REPORT_CAP + 1``.
+
+History buffer
+--------------
+
+The history is a ring of 64-byte lines. Every packet takes one tail line,
+written with the carried bytes right-aligned (byte 63 is the byte before
+payload byte 0), followed by its payload lines, written a beat at a time.
+Ingress allocates lines in order and reserves two at a packet's first beat.
+Release frees a packet's lines (``release_ingress_lines_free_*``) and tag
+(``release_ingress_tag_free``) after its report has left, in packet order.
+The packet table entry for a tag is written at the first beat
+(``packet_info_t``) and at the end (``packet_end_t``, which sets
+``ended``). Release reads entries with ``HISTORY_INFO_LATENCY`` and payload
+beats with ``HISTORY_BEAT_LATENCY``, and counts written payload beats from
+``ingress_release_beat_written`` for cut-through.
+
+Rate match
+----------
+
+Ingress withholds ``s_axis_tready`` for ``HEADER_BEATS`` cycles after
+accepting a packet's last beat, and for one more cycle for every
+``release_ingress_report_beat`` pulse, which release sends for each report
+beat beyond the header beats.
+
+Filter writes and map changes
+-----------------------------
+
+The command engine writes the Bloom array through ``command_bloom_write``:
+``FILTER_SET`` sets one bit per segment of one physical filter in every copy
+and ``FILTER_CLEAR`` sweeps one whole filter (ready stays low until done).
+Writes never take a probe port. Ingress reports the map in force as
+``ingress_command_map_active``: the map of the packet in progress, or the
+published map between packets. After a SWAP the engine waits until this
+equals the new map and then ``FRONT_DRAIN_CYCLES`` more, which covers every
+beat between ingress acceptance and the filter read.
+
+Bucket table port
+-----------------
+
+The command engine reads and writes whole bucket rows through
+``command_tracker_*``. The tracker grants one request a cycle in place of a
+lookup and returns read data on ``tracker_command_read_valid``.
+
+Testbench Access
+================
+
+Bulk tests load the filters, the bucket table and DRAM through a backdoor.
+The RAM wrappers keep their contents in ``g_flops.memory`` of every
+``dmsn_ram_1r1w`` instance. The table gives the instance paths below
+``u_top``.
+
+=================================== ==================================================
+Array                               Instances
+=================================== ==================================================
+Filter ``f``, segment ``j``         ``u_bloom.g_filter[f].g_segment[j].u_shadow`` and
+                                    ``...g_copy[c].u_copy.g_copy[p].u_copy`` for every
+                                    copy ``c`` and port ``p``. Word ``i >> 6`` holds
+                                    bit index ``i`` at bit ``i & 63``.
+Bucket table                        ``u_tracker.u_bucket_table``, one
+                                    ``bucket_row_t`` per word, row index as address
+=================================== ==================================================

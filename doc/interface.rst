@@ -1,0 +1,659 @@
+=====================================
+Damson-DPI Interface Specification
+=====================================
+
+.. sectnum::
+
+Damson-DPI scans the payload of one Ethernet port for literal signatures of 2
+to 64 bytes. Payload enters on an AXI4-Stream slave and leaves unchanged on an
+AXI4-Stream master, and every packet is followed on the output by one report
+record that lists the signatures found in it. Signature records live in DRAM
+and are read through a read-only AXI4 master. An AXI4-Lite slave holds the
+registers, counters and one interrupt. One clock (``clk``) and one active-low
+asynchronous reset (``rst_n``) drive the whole block.
+
+This document states everything that can be seen at the ports. All multi-byte
+fields in memory and on the streams are little-endian, and byte 0 of a beat is
+``tdata[7:0]``.
+
+Builds
+======
+
+Every limit is fixed per build. The table lists the figures that can be seen
+at the ports.
+
+=============================== ============ ============ ============
+Figure                          Large        Small        Layout
+=============================== ============ ============ ============
+Stream bytes per beat           32           8            4
+Suffix classes                  8            8            2
+Class lengths (bytes)           2 3 4 5 6 8  2 3 4 5 6 8  2 4
+                                12 16        12 16
+Filter segment bits             4,096        4,096        256
+Tracked flows                   4,096        1,024        16
+Buckets x slots                 4,096 x 16   4,096 x 16   64 x 4
+Extension rows                  1,024        1,024        16
+Largest packet (bytes)          9,216        9,216        1,024
+Packet tags (packets in flight) 512          128          16
+=============================== ============ ============ ============
+
+The wrapper modules ``dmsn_top_large``, ``dmsn_top_small`` and
+``dmsn_top_layout`` carry the build in their name and are compiled with the
+file lists ``rtl/dmsn_large.f``, ``rtl/dmsn_small.f`` and ``rtl/dmsn_layout.f``.
+
+Ports
+=====
+
+The table lists the ports of every build. ``B`` is the stream width in bytes.
+
+======================= ====== ========= ==========================================
+Port                    Dir    Width     Meaning
+======================= ====== ========= ==========================================
+clk                     in     1         Clock
+rst_n                   in     1         Asynchronous active-low reset
+s_axis_tdata            in     8B        Payload in
+s_axis_tkeep            in     B         Byte enables
+s_axis_tlast            in     1         Last beat of a packet
+s_axis_tuser            in     66        Input sideband (section 4.1)
+s_axis_tvalid           in     1
+s_axis_tready           out    1
+m_axis_tdata            out    8B        Payload then report out
+m_axis_tkeep            out    B
+m_axis_tlast            out    1         Last beat of the report
+m_axis_tuser            out    67        Output sideband (section 5.1)
+m_axis_tvalid           out    1
+m_axis_tready           in     1
+m_axi_arid              out    6
+m_axi_araddr            out    64
+m_axi_arlen             out    8
+m_axi_arsize            out    3         Always 5 (32 bytes)
+m_axi_arburst           out    2         Always INCR
+m_axi_arcache           out    4         Always 0b0011
+m_axi_arprot            out    3         Always 0
+m_axi_arvalid           out    1
+m_axi_arready           in     1
+m_axi_rid               in     6
+m_axi_rdata             in     256
+m_axi_rresp             in     2
+m_axi_rlast             in     1
+m_axi_rvalid            in     1
+m_axi_rready            out    1
+s_axil_aw*, w*, b*      AXI4-Lite write channels, 12-bit address, 32-bit data
+s_axil_ar*, r*          AXI4-Lite read channels
+irq                     out    1         Level interrupt
+======================= ====== ========= ==========================================
+
+The AXI4 master issues reads only. Record fills use IDs 0 to 31 and
+descriptor ring reads use ID 63. Responses may return in any order across IDs,
+and ``m_axi_rready`` is held high outside reset.
+
+Input Stream
+============
+
+Input sideband
+--------------
+
+The table gives the ``s_axis_tuser`` fields.
+
+========== ======= ==========================================================
+Bits       Field   Meaning
+========== ======= ==========================================================
+15:0       flow    Flow index, below the build's tracked flows
+47:16      seq     TCP sequence number of the segment's first payload byte
+48         stream  The segment belongs to a tracked TCP stream
+64:49      groups  Rule-group mask, bit n enables rule group n
+65         eos     End of segment, asserted with ``tlast``
+========== ======= ==========================================================
+
+Flow, seq, stream and groups are sampled on a packet's first beat. A packet is
+one segment.
+
+Beat rules
+----------
+
+Every beat but the last must have all ``tkeep`` bits set. The last beat must
+have ``tkeep`` set from bit 0 upward with no hole, and may have none set. The
+bytes taken from a packet, in order, are its payload. The table gives what
+each fault does. Every fault is counted in PROTOCOL_FAULTS once per beat and
+raises the PROTOCOL_FAULT interrupt cause. A fault never stalls the input and
+never changes how other packets are scanned.
+
+============================================ ===============================================
+Fault                                        Effect
+============================================ ===============================================
+A beat before the last has a ``tkeep`` bit   The beat contributes no bytes
+clear
+The last beat's ``tkeep`` has a hole         Bytes from the first clear bit on are dropped
+flow, seq, stream or groups differ from the  The first beat's values are used
+first beat
+``eos`` differs from ``tlast``               ``eos`` is ignored
+stream set with flow at or above the build's The packet is scanned as if stream were clear
+tracked flows
+============================================ ===============================================
+
+Oversize packets
+----------------
+
+A packet whose payload exceeds the largest packet of the build is cut there.
+Its remaining beats are accepted and dropped, the packet counts once in
+OVERSIZE_PACKETS, its report carries the oversize flag, and only the bytes
+before the cut are scanned and sent on. An oversize stream packet leaves its
+flow context invalid.
+
+Flow context and carried bytes
+------------------------------
+
+Each tracked flow has a context holding a valid bit, the expected sequence
+number and up to 63 carried bytes (the last bytes of the flow's stream). A
+packet is handled by its stream bit, flow index and context as follows.
+
+=================================== ============== ========== ==================================
+Case                                Carried bytes  Gap flag   Context after the packet
+=================================== ============== ========== ==================================
+stream clear (or flow out of range) 0              0          Unchanged
+Context invalid                     0              0          Started from this packet
+Context valid, seq = expected       min(63, kept)  0          Continued
+Context valid, seq /= expected      0              1          Started from this packet
+=================================== ============== ========== ==================================
+
+When a context is started or continued from a packet of length ``n`` taking
+sequence number ``s``, the expected sequence becomes ``s + n`` modulo 2^32
+and the carried bytes become the last 63 bytes of the old carried bytes
+followed by the payload (fewer when the stream is shorter). A packet of zero
+bytes keeps the carried bytes it found. A packet cut for oversize leaves the
+context invalid. A sequence gap counts in SEQUENCE_GAPS. Back-to-back packets
+of one flow always see the context left by the packet before them.
+
+The carried bytes take part in matching as if they directly preceded the
+payload, so a signature may start in an earlier segment and end in this one.
+
+Output Stream
+=============
+
+Output sideband
+---------------
+
+``m_axis_tuser`` repeats the packet's input sideband as sampled on its first
+beat, with ``eos`` set only on the last payload beat and bit 66 (report) set
+on every report beat.
+
+Packet and report
+-----------------
+
+Packets leave in the order they entered. A packet leaves as its payload beats
+followed by its report. Payload beats carry the payload bytes in order, all
+bytes valid except on the last payload beat, which carries ``eos``. A packet of
+zero bytes sends its report only. The report is a 16-byte header and then one
+4-byte entry per reported match, packed from byte 0 of the first report beat;
+``tkeep`` of the last report beat covers only the bytes used, and ``tlast``
+marks it. A report of up to four matches fits one large-build beat.
+
+The table gives the report header.
+
+========= ============= ====================================================
+Bits      Field         Meaning
+========= ============= ====================================================
+4:0       count         Matches listed (0 to 16)
+8         overflow      More matches existed than are listed
+9         gap           The packet followed a sequence gap
+10        scan_error    A record could not be read, was malformed, or a
+                        bucket chain was longer than CHAIN_LIMIT
+11        oversize      The packet was cut at the largest packet
+29:16     length        Payload bytes sent
+63:30     reserved      Zero
+127:64    generation    The packet's generation
+========= ============= ====================================================
+
+The table gives a report entry.
+
+========= ============= ====================================================
+Bits      Field         Meaning
+========= ============= ====================================================
+15:0      signature     Signature ID from the record
+29:16     end           Offset in the segment of the match's last byte
+31:30     reserved      Zero
+========= ============= ====================================================
+
+Entries are in ascending end offset. The order of entries with equal end
+offsets is free. A report lists at most 16 matches, the first 16 in that
+order, and sets overflow when more existed. In first-match mode a report lists
+at most one match, the first in that order, and sets overflow when more
+existed.
+
+Matching
+========
+
+Signatures and classes
+----------------------
+
+A signature of length ``l`` is placed in one suffix class whose length ``L``
+is at most ``l``. Software chooses the class (the least loaded one suits
+line rate). The class key is the case-folded last ``L`` bytes of the
+signature. Folding maps bytes 0x41 to 0x5A onto 0x61 to 0x7A and leaves every
+other byte alone.
+
+Match rule
+----------
+
+A record R reports a match ending at payload byte ``e`` (0-based offset in the
+segment) of packet P when all of the following hold. Let ``s = e - l + 1`` be
+its start and ``k`` the packet's carried bytes.
+
+1. The ``l`` bytes ending at ``e`` (carried bytes before the payload) equal
+   R's signature exactly, or after folding both sides when R is
+   case-insensitive.
+2. ``s >= -k``, so the match lies within the carried bytes and payload.
+3. When ``s < 0``, R's offset and depth are both 0. Otherwise
+   ``s >= offset``, and ``e < offset + depth`` unless depth is 0.
+4. Bit ``group`` of P's rule-group mask is set.
+5. ``add_gen <= g < delete_gen`` on 64 bits, where ``g`` is P's generation.
+6. R is linked in its bucket's chain within the first CHAIN_LIMIT extension
+   rows (section 7.3).
+
+A record reports at most one match per end offset. A malformed record
+contributes no match and sets the packet's scan-error flag when it is read.
+A record whose read returns an AXI error response contributes no match and
+sets the flag. A bucket chain longer than CHAIN_LIMIT extension rows sets the
+flag for every candidate that reaches its end, and records beyond the limit
+are never compared.
+
+The filter stage and the bucket table only decide which records are read.
+The flag is raised only for records and chains that a candidate reaches, and a
+candidate is raised for window ``(e, L)`` when all eight filter bits of the
+window's key are set in the class's filter (section 6.2). A window reaching
+before the carried bytes never raises a candidate.
+
+Hashes
+======
+
+Filter hash
+-----------
+
+Eight H3 hashes of 12 bits are defined over a window of ``L`` folded bytes.
+Let ``w[0]`` be the window's last byte and ``w[d]`` the byte ``d`` before it.
+Hash ``j`` is the XOR, for every distance ``d < L`` and every bit ``b`` set in
+``w[d]``, of the constant ``FILTER_MATRIX[j][d][b]``. The filter uses the low
+``HASH_BITS`` bits (12 in the large and small builds, 8 in the layout build)
+as the bit index into segment ``j`` of the class's physical filter.
+
+Bucket hash and fingerprints
+----------------------------
+
+The 22-bit bucket hash of a class ``c`` key is ``CLASS_CONSTANT[c]`` XORed,
+for every distance ``d < L`` and bit ``b`` set in ``w[d]``, with
+``BUCKET_MATRIX[d][b]``. The bucket is the low ``BUCKET_BITS`` bits (12, or 6
+in the layout build) of the hash over the folded key. The folded fingerprint
+is bits 21:12 of the hash over the folded key, and the exact fingerprint is
+bits 21:12 of the hash over the key with its case kept.
+
+The constants live in ``rtl/dmsn_hash_pkg.sv`` and ``include/dmsn_hash_table.h``,
+both written by ``scripts/gen_hash_tables.py`` from a fixed seed.
+``FILTER_MATRIX[j][d][b]`` is ``dmsn_filter_matrix[j][d][b]``,
+``BUCKET_MATRIX[d][b]`` is ``dmsn_bucket_matrix[d][b]`` and
+``CLASS_CONSTANT[c]`` is ``dmsn_class_constant[c]``.
+
+Filters
+-------
+
+The block holds one physical filter per class plus one spare (nine in the
+large and small builds, three in the layout build). Each has eight segments of
+``2^HASH_BITS`` bits. After reset class ``c`` uses physical filter ``c`` and
+the last filter is the spare. A key is in a filter when bit ``H_j(key)`` of
+segment ``j`` is set for all eight ``j``.
+
+Signature Table
+===============
+
+Records
+-------
+
+The signature table is an array of 128-byte records at TABLE_BASE, addressed
+by a 16-bit record index, so record ``r`` lies at ``TABLE_BASE + 128 r``. The
+table gives the record layout.
+
+======= ====================================================================
+Bytes   Field
+======= ====================================================================
+0-7     add_gen: generation the record was added in
+8-15    delete_gen: generation it was deleted in, all ones while live
+16-17   signature ID, reported in the match entry
+18      length ``l``, 2 to 64
+19      class index (0 to classes - 1), class length at most ``l``
+20      flags, bit 0 set for case-insensitive
+21      rule group, 0 to 15
+22-23   offset
+24-25   depth, 0 for no limit
+26-31   reserved, zero
+32-95   signature, right-aligned: byte ``i`` of the signature is at
+        ``96 - l + i``, so its last byte is at byte 95
+96-127  reserved, zero
+======= ====================================================================
+
+A record is malformed when its length is outside 2 to 64, its class index is
+not below the build's classes, its class length exceeds its length, or its
+rule group exceeds 15. A record of another class than the candidate's is
+skipped without error, so nested signatures in different classes report once
+each.
+
+Bucket table
+------------
+
+The bucket table is held on chip and written only by the command engine. It
+has one row per bucket followed by the extension rows. A row holds the slots
+and a link to the next extension row. A slot names a record and holds the
+fingerprint that a candidate must agree with: the folded fingerprint for a
+case-insensitive record and the exact one for a case-sensitive record. The
+tables give the row and slot layout as stored, slot 0 in the low bits.
+
+========================= ====================================================
+Row field (low to high)   Meaning
+========================= ====================================================
+slot[0] .. slot[S-1]      28 bits each
+next                      Absolute row index of the next extension row
+next_valid                1 when ``next`` is in use
+========================= ====================================================
+
+============ ======================================================
+Slot bits    Field
+============ ======================================================
+15:0         record index
+25:16        fingerprint
+26           case-insensitive
+27           valid
+============ ======================================================
+
+Row ``b`` below the bucket count is bucket ``b``'s home row. Extension row
+``x`` is row ``buckets + x``. A candidate reads its home row and follows
+``next`` through at most CHAIN_LIMIT extension rows, and reads every record
+whose slot is valid and whose fingerprint agrees (the folded one for a
+case-insensitive slot, the exact one otherwise).
+
+Command Ring
+============
+
+The host writes records and the descriptor ring in DRAM, then advances
+RING_PRODUCER. The engine reads descriptors in order from
+``RING_BASE + 64 (index mod 2^RING_SIZE)``, executes each, and advances
+RING_CONSUMER when a descriptor completes. The ring is empty when consumer and
+producer are equal (both 16-bit, wrapping). The engine runs only while
+CTRL.ENGINE_ENABLE is set and the initialization sweep is done.
+
+Descriptor layout
+-----------------
+
+The table gives the 64-byte descriptor.
+
+======= ================================================================
+Bytes   Field
+======= ================================================================
+0       opcode
+1       flags: bit 0 commit, bit 1 case-insensitive, bit 2 new row,
+        bit 3 row unlink
+2       class index
+3       reserved
+4-5     record index
+6-7     row: 0xFFFF for the home bucket row, else an extension row number
+8-9     expected head: an extension row number, 0xFFFF for none
+10-15   reserved
+16-23   generation (used when commit is set)
+24-47   reserved
+48-63   suffix bytes with their case, right-aligned: the class key's last
+        byte is byte 63, and the ``L`` bytes at 64 - L to 63 are used
+======= ================================================================
+
+Opcodes
+-------
+
+The table lists the opcodes. Every opcode computes the bucket and fingerprint
+from class, case flag and suffix when it uses them. A descriptor with the
+commit flag checks its generation before it acts, and publishes it as CUR_GEN
+when it completes.
+
+====== ========= ===========================================================
+Code   Name      Action
+====== ========= ===========================================================
+0      NOP       Nothing (commits when the flag is set)
+1      ADD       Invalidate the record's cached line, link the record, then
+                 set its eight filter bits (in the spare filter too while
+                 its class is rebuilding)
+2      DELETE    Invalidate the record's cached line
+3      UNLINK    Clear the record's slot, or with row unlink, remove an
+                 extension row from its chain
+4      REBUILD   Clear the spare filter and mark the class as rebuilding
+5      INSERT    Set the key's bits in the spare filter only
+6      SWAP      Give the rebuilding class the spare filter and make its
+                 old filter the spare
+====== ========= ===========================================================
+
+ADD links the record as the row field says. With row 0xFFFF it takes the
+lowest free slot of the home row. With an extension row number and the new
+row flag, the engine checks that the home row's link equals the expected head
+(0xFFFF when it has none), writes the new extension row with the record in
+slot 0 and the old link as its next, and then points the home row at it. With
+an extension row number and no new row flag it takes the lowest free slot of
+that row. UNLINK without row unlink clears the slot of the named row (0xFFFF
+for the home row) that holds the record index. UNLINK with row unlink removes
+extension row ``row`` from the chain: the predecessor is the expected head
+(0xFFFF for the home row), whose link must point at ``row``, and the
+predecessor's link becomes the removed row's link.
+
+SWAP publishes the new filter map to ingress and completes only when no beat
+that carries the old map can still reach the filter read. Descriptors after a
+SWAP run only once it completes, so an ADD after a SWAP sets bits in the
+class's new filter.
+
+Failures
+--------
+
+A failing descriptor stops the engine before any of its effects, leaves
+RING_CONSUMER at it, sets STATUS.ERROR, counts in DESCRIPTORS_FAILED and
+raises the DESCRIPTOR_FAILED cause. Writing CTRL.ENGINE_RESTART clears the
+error and fetches the descriptor at RING_CONSUMER again. The table lists the
+error codes.
+
+====== ============== ==========================================================
+Code   Name           Cause
+====== ============== ==========================================================
+1      OPCODE         Opcode above 6
+2      HEAD           Expected head differs from the row's link
+3      GENERATION     Commit generation not above CUR_GEN, or all ones
+4      RING_READ      The descriptor read returned an error response
+5      FULL           No free slot in the row
+6      NOT_FOUND      No slot of the row holds the record index
+7      CLASS          Class index not below the build's classes
+8      REBUILD        REBUILD while a rebuild is active, or INSERT or SWAP
+                      for a class that is not rebuilding
+====== ============== ==========================================================
+
+Generations and Updates
+=======================
+
+Generations are 64-bit. A packet takes CUR_GEN and the filter map when its
+first beat is accepted. CUR_GEN is 0 after reset. A record is live for a
+packet of generation ``g`` when ``add_gen <= g < delete_gen``.
+
+The host adds a signature by writing its record with delete_gen all ones and
+posting ADD with commit and generation ``G``, which becomes the record's
+add_gen. It deletes one by writing delete_gen ``G`` into the record and
+posting DELETE with commit ``G``. Packets older than ``G`` still report the
+record and newer ones do not. When OLDEST_GEN reaches ``G`` the host posts
+UNLINK with commit ``G2``, and may reuse the record's memory or extension row
+once OLDEST_GEN reaches ``G2``. OLDEST_GEN is the generation of the oldest
+packet in the block, or CUR_GEN when the block is empty.
+
+A rebuild runs REBUILD, an INSERT for every live key of the class, then SWAP.
+A rebuild may leave out only signatures whose delete was committed before the
+SWAP was posted.
+
+Registers
+=========
+
+Register map
+------------
+
+The registers are 32 bits wide. The table lists them. Access RO ignores
+writes, W1C clears the bits written as 1, and WO reads as 0. An access to an
+address not listed returns SLVERR. Write strobes select the bytes written.
+
+======= ================ ====== ============ ========================================
+Offset  Name             Access Reset        Fields
+======= ================ ====== ============ ========================================
+0x000   ID               RO     0x444D534E
+0x004   BUILD            RO     build        7:0 bytes per beat, 11:8 classes,
+                                             31:16 tracker entries
+0x008   CTRL             RW     0x1          0 SCAN_ENABLE, 1 FIRST_MATCH,
+                                             2 ENGINE_ENABLE, 3 ENGINE_RESTART
+                                             (write 1, reads 0)
+0x00C   STATUS           RO     0            0 INIT_DONE, 3:2 engine state
+                                             (0 idle, 1 running, 2 waiting,
+                                             3 stopped), 7:4 ERROR
+0x010   INT_STATUS       W1C    0            One bit per cause (section 9.3)
+0x014   INT_ENABLE       RW     0            One bit per cause
+0x018   TABLE_BASE_LO    RW     0            Record table address, low word
+0x01C   TABLE_BASE_HI    RW     0
+0x020   RING_BASE_LO     RW     0            Ring address, low word
+0x024   RING_BASE_HI     RW     0
+0x028   RING_SIZE        RW     0            4:0 log2 of the ring's entries
+0x02C   RING_PRODUCER    RW     0            15:0
+0x030   RING_CONSUMER    RO     0            15:0
+0x034   CHAIN_LIMIT      RW     4            7:0 extension rows walked at most
+0x038   DRAIN_GEN_LO     RW     0xFFFFFFFF
+0x03C   DRAIN_GEN_HI     RW     0xFFFFFFFF
+0x040   CUR_GEN_LO       RO     0
+0x044   CUR_GEN_HI       RO     0
+0x048   OLDEST_GEN_LO    RO     0
+0x04C   OLDEST_GEN_HI    RO     0
+0x050   FILTER_MAP       RO     0x76543210   Physical filter of class c in 4c+3:4c
+0x054   SNAPSHOT         WO     0            Write 1 to copy every counter
+0x100   counters         RO     0            Counter n at 0x100 + 8n (low word)
+                                             and 0x104 + 8n (high word)
+======= ================ ====== ============ ========================================
+
+FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
+low word first.
+
+Counters
+--------
+
+Every counter is 64 bits and counts from reset. Reads return the values
+copied by the last SNAPSHOT write, so all counters read together are
+consistent. The table lists them.
+
+==== ====================== ===================================================
+n    Counter                Counts
+==== ====================== ===================================================
+0    PACKETS_IN             Packets accepted
+1    BYTES_IN               Payload bytes taken
+2    PACKETS_OUT            Reports sent
+3    BYTES_OUT              Payload bytes sent
+4    CANDIDATES             Filter hits passed to verification
+5    BUCKET_HITS            Candidates with at least one agreeing slot
+6    RECORDS_FETCHED        Record lookups
+7    CACHE_HITS             Record lookups that hit the cache
+8    CACHE_MISSES           Record lookups that missed
+9    DRAM_READS             AXI read requests
+10   DRAM_ERRORS            AXI read responses with an error
+11   MATCHES                Matches listed in reports
+12   REPORT_OVERFLOWS       Reports with the overflow flag
+13   SEQUENCE_GAPS          Packets with the gap flag
+14   SCAN_ERRORS            Candidates ending with a scan error
+15   OVERSIZE_PACKETS       Packets cut at the largest packet
+16   PROTOCOL_FAULTS        Input beats with a fault
+17   DESCRIPTORS_DONE       Descriptors completed
+18   DESCRIPTORS_FAILED     Descriptor failures
+19   INPUT_STALLS           Cycles with ``s_axis_tvalid`` high and
+                            ``s_axis_tready`` low
+==== ====================== ===================================================
+
+Interrupts
+----------
+
+A cause sets its INT_STATUS bit, and ``irq`` is high while any INT_STATUS bit
+is set with its INT_ENABLE bit. The table lists the causes.
+
+==== ===================== ================================================
+Bit  Cause                 Set when
+==== ===================== ================================================
+0    SCAN_ERROR            A candidate ends with a scan error
+1    DESCRIPTOR_FAILED     A descriptor fails
+2    DRAIN_REACHED         OLDEST_GEN >= DRAIN_GEN (set again while true)
+3    PROTOCOL_FAULT        An input beat has a fault
+4    DRAM_ERROR            An AXI read response carries an error
+==== ===================== ================================================
+
+Reset and Initialization
+========================
+
+``rst_n`` asserts asynchronously and releases synchronously inside the block.
+A reset discards every packet, candidate, fetch and descriptor in flight and
+returns every register to its reset value. While ``rst_n`` is low no port
+accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready`` and ``m_axi_arvalid`` are low and ``m_axis_tvalid`` is low.
+The DRAM slave must be reset with the block, as AXI requires.
+
+After reset an initialization sweep clears the filters, the bucket table, the
+flow contexts and the cache. The register port accepts accesses from the
+first cycle after reset, and register writes made during the sweep are stored
+and take effect when it ends. ``s_axis_tready`` stays low and the command
+engine stays idle until STATUS.INIT_DONE is set, at most 6,000 cycles after
+reset.
+
+Where Requests Meet
+===================
+
+The table gives the outcome wherever two requests meet on one address or
+resource.
+
+=================================== ========================================================
+Meeting                             Outcome
+=================================== ========================================================
+Register write and packets in       FIRST_MATCH, CUR_GEN and the filter map are sampled
+flight                              per packet when its first beat is accepted. Clearing
+                                    SCAN_ENABLE stops new packets and lets one in progress
+                                    finish. CHAIN_LIMIT applies to candidates that start
+                                    their walk after the write, and the order with
+                                    candidates in flight is free. TABLE_BASE must not be
+                                    changed while records are read.
+Descriptor and packets in flight    A commit applies to packets whose first beat is
+                                    accepted after CUR_GEN changes. Filter bits and links
+                                    of an ADD are in place before its commit.
+Invalidation, fill and lookup of    A lookup accepted before the invalidation may be served
+one record line                     by the old line or by a fill already in flight. A
+                                    lookup accepted after it is served by a fill issued
+                                    after it. A fill in flight at the invalidation is never
+                                    installed.
+Flow-context read and its pending   The later packet always sees the context written by the
+write                               earlier one, however close they are.
+Bucket update and lookup            A row is written whole, and a lookup sees it entirely
+                                    before or after the write.
+SWAP and a packet boundary          A packet whose first beat is accepted after the map
+                                    changes uses the new map. A packet in progress keeps the
+                                    old one.
+Two matches at one end offset       Their order in the report is free.
+Two nested classes at one position  Each compares only records of its own class.
+=================================== ========================================================
+
+Timing
+======
+
+The table gives the figures that the block meets, measured at the ports with
+``m_axis_tready`` held high. Latency runs from the cycle a packet's last beat
+is accepted to the cycle its last report beat is sent.
+
+=================================== ============================================
+Figure                              Value
+=================================== ============================================
+Latency, every record read hits     48 cycles at most
+the cache
+Latency, otherwise                  48 cycles plus two DRAM latencies at most
+Input acceptance at line rate       98% of beats or more (workload in the
+                                    architecture document)
+Candidates retired                  At least one per cycle when records hit the
+                                    cache and each candidate reads up to two
+ADD cost                            32 engine cycles at most once the
+                                    descriptor is fetched
+=================================== ============================================
+
+The input withholds ``s_axis_tready`` for one cycle per report header beat
+when it accepts a packet's last beat, and one more cycle for every further
+report beat sent, so the output keeps up with the input.

@@ -1,0 +1,34 @@
+# ============================================================================
+# dmsn_tb.py : clock, reset and watchdog helpers for cocotb tests
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+
+CLOCK_NS = 2.5
+
+
+def start_clock(clock):
+    cocotb.start_soon(Clock(clock, CLOCK_NS, unit="ns").start())
+
+
+async def reset(dut, cycles=5, reset_name="rst_n"):
+    """Hold the active-low reset for a few cycles, then release it."""
+    signal = getattr(dut, reset_name)
+    signal.value = 0
+    await ClockCycles(dut.clk, cycles)
+    signal.value = 1
+    await RisingEdge(dut.clk)
+
+
+async def watchdog(clock, cycles, what="test"):
+    """Fail the test when it runs past a cycle budget."""
+    await ClockCycles(clock, cycles)
+    raise AssertionError(f"cycle watchdog: {what} ran past {cycles} cycles")
+
+
+def rng(seed_offset=0):
+    return random.Random(cocotb.RANDOM_SEED + seed_offset)

@@ -1,0 +1,1 @@
+dmsn_compare.sv

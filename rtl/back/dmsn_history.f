@@ -1,0 +1,1 @@
+dmsn_history.sv

@@ -1,0 +1,14 @@
+dmsn_common_checkers.sv
+dmsn_ingress_checker.sv
+dmsn_window_checker.sv
+dmsn_hash_checker.sv
+dmsn_bloom_checker.sv
+dmsn_collector_checker.sv
+dmsn_history_checker.sv
+dmsn_tracker_checker.sv
+dmsn_cache_checker.sv
+dmsn_compare_checker.sv
+dmsn_release_checker.sv
+dmsn_command_checker.sv
+dmsn_axi_read_checker.sv
+dmsn_regs_checker.sv

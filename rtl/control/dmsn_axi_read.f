@@ -1,0 +1,1 @@
+dmsn_axi_read.sv

@@ -1,0 +1,499 @@
+// ============================================================================
+// dmsn_pkg.sv : build parameters, widths and unit interface types
+// ============================================================================
+
+package dmsn_pkg;
+
+  // ==========================================================================
+  // Build parameter sets
+  // ==========================================================================
+
+  typedef struct packed {
+    int unsigned beat_bytes;
+    int unsigned classes;
+    int unsigned segment_bits;
+    int unsigned copies;
+    int unsigned flows;
+    int unsigned buckets;
+    int unsigned slots;
+    int unsigned extension_rows;
+    int unsigned tracker_entries;
+    int unsigned reorder_entries;
+    int unsigned cache_records;
+    int unsigned history_lines;
+    int unsigned tags;
+    int unsigned largest_packet;
+    int unsigned fills;
+    int unsigned collector_depth;
+  } build_t;
+
+  localparam build_t BUILD_LARGE = '{
+      beat_bytes      : 32,
+      classes         : 8,
+      segment_bits    : 4096,
+      copies          : 16,
+      flows           : 4096,
+      buckets         : 4096,
+      slots           : 16,
+      extension_rows  : 1024,
+      tracker_entries : 128,
+      reorder_entries : 512,
+      cache_records   : 1024,
+      history_lines   : 1024,
+      tags            : 512,
+      largest_packet  : 9216,
+      fills           : 32,
+      collector_depth : 64
+  };
+
+  localparam build_t BUILD_SMALL = '{
+      beat_bytes      : 8,
+      classes         : 8,
+      segment_bits    : 4096,
+      copies          : 4,
+      flows           : 1024,
+      buckets         : 4096,
+      slots           : 16,
+      extension_rows  : 1024,
+      tracker_entries : 32,
+      reorder_entries : 128,
+      cache_records   : 256,
+      history_lines   : 512,
+      tags            : 128,
+      largest_packet  : 9216,
+      fills           : 16,
+      collector_depth : 32
+  };
+
+  localparam build_t BUILD_LAYOUT = '{
+      beat_bytes      : 4,
+      classes         : 2,
+      segment_bits    : 256,
+      copies          : 2,
+      flows           : 16,
+      buckets         : 64,
+      slots           : 4,
+      extension_rows  : 16,
+      tracker_entries : 8,
+      reorder_entries : 16,
+      cache_records   : 16,
+      history_lines   : 32,
+      tags            : 16,
+      largest_packet  : 1024,
+      fills           : 4,
+      collector_depth : 16
+  };
+
+`ifdef DMSN_BUILD_SMALL
+  localparam build_t BUILD = BUILD_SMALL;
+  localparam string BUILD_NAME = "small";
+`elsif DMSN_BUILD_LAYOUT
+  localparam build_t BUILD = BUILD_LAYOUT;
+  localparam string BUILD_NAME = "layout";
+`else
+  localparam build_t BUILD = BUILD_LARGE;
+  localparam string BUILD_NAME = "large";
+`endif
+
+  // ==========================================================================
+  // Derived sizes
+  // ==========================================================================
+
+  localparam int BEAT_BYTES = BUILD.beat_bytes;
+  localparam int BEAT_BITS = 8 * BEAT_BYTES;
+  localparam int BEAT_COUNT_BITS = $clog2(BEAT_BYTES + 1);
+  localparam int CLASSES = BUILD.classes;
+  localparam int FILTERS = CLASSES + 1;
+  localparam int FILTER_BITS = $clog2(FILTERS);
+  localparam int HASHES = 8;
+  localparam int SEGMENT_BITS = BUILD.segment_bits;
+  localparam int HASH_BITS = $clog2(SEGMENT_BITS);
+  localparam int COPIES = BUILD.copies;
+  localparam int FLOWS = BUILD.flows;
+  localparam int FLOW_BITS = $clog2(FLOWS);
+  localparam int BUCKETS = BUILD.buckets;
+  localparam int BUCKET_BITS = $clog2(BUCKETS);
+  localparam int SLOTS = BUILD.slots;
+  localparam int SLOT_BITS = $clog2(SLOTS);
+  localparam int EXTENSION_ROWS = BUILD.extension_rows;
+  localparam int ROWS = BUCKETS + EXTENSION_ROWS;
+  localparam int ROW_BITS = $clog2(ROWS);
+  localparam int TRACKER_ENTRIES = BUILD.tracker_entries;
+  localparam int TRACKER_BITS = $clog2(TRACKER_ENTRIES);
+  localparam int REORDER_ENTRIES = BUILD.reorder_entries;
+  localparam int REORDER_BITS = $clog2(REORDER_ENTRIES);
+  localparam int CACHE_RECORDS = BUILD.cache_records;
+  localparam int CACHE_WAYS = 4;
+  localparam int CACHE_SETS = CACHE_RECORDS / CACHE_WAYS;
+  localparam int HISTORY_LINES = BUILD.history_lines;
+  localparam int LINE_BITS = $clog2(HISTORY_LINES);
+  localparam int TAGS = BUILD.tags;
+  localparam int TAG_BITS = $clog2(TAGS);
+  localparam int LARGEST_PACKET = BUILD.largest_packet;
+  localparam int FILLS = BUILD.fills;
+  localparam int FILL_BITS = $clog2(FILLS);
+  localparam int COLLECTOR_DEPTH = BUILD.collector_depth;
+
+  // Fixed field widths
+  localparam int GEN_BITS = 64;
+  localparam int SEQ_BITS = 32;
+  localparam int GROUPS = 16;
+  localparam int SIG_BITS = 16;
+  localparam int RECORD_BITS = 16;
+  localparam int FP_BITS = 10;
+  localparam int POS_BITS = 14;
+  localparam int LENGTH_BITS = 14;
+  localparam int CARRY_BITS = 6;
+  localparam int CLASS_BITS = 3;
+  localparam int FLOW_FIELD_BITS = 16;
+  localparam int WINDOW_HASH_BITS = 12;
+  localparam int BUCKET_HASH_BITS = 22;
+  localparam int DISTANCES = 16;
+
+  // Bytes and lines
+  localparam int LINE_BYTES = 64;
+  localparam int TAIL_BYTES = 63;
+  localparam int MAX_SIGNATURE = 64;
+  localparam int MIN_SIGNATURE = 2;
+  localparam int BEATS_PER_LINE = LINE_BYTES / BEAT_BYTES;
+  localparam int BEAT_INDEX_BITS = (BEATS_PER_LINE > 1) ? $clog2(BEATS_PER_LINE) : 1;
+  localparam int MAX_CLASS_LENGTH = (CLASSES == 8) ? 16 : 4;
+  localparam int HISTORY_BYTES = MAX_CLASS_LENGTH - 1;
+  localparam int WINDOW_BYTES = BEAT_BYTES + HISTORY_BYTES;
+
+  // Records and reports
+  localparam int RECORD_BYTES = 128;
+  localparam int RECORD_KEPT_BYTES = 96;
+  localparam int RECORD_SIGNATURE_END = 95;
+  localparam int REPORT_CAP = 16;
+  localparam int MATCH_COUNT_BITS = 5;
+  localparam int REPORT_HEADER_BYTES = 16;
+  localparam int REPORT_ENTRY_BYTES = 4;
+  localparam int HEADER_BEATS = (REPORT_HEADER_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
+
+  // AXI
+  localparam int AXI_ADDR_BITS = 64;
+  localparam int AXI_DATA_BITS = 256;
+  localparam int AXI_ID_BITS = 6;
+  localparam int AXIL_ADDR_BITS = 12;
+  localparam int AXIL_DATA_BITS = 32;
+  localparam int RING_ID = (1 << AXI_ID_BITS) - 1;
+  localparam int RECORD_BEATS = RECORD_BYTES * 8 / AXI_DATA_BITS;
+
+  // Fixed pipeline figures shared between units
+  localparam int HISTORY_WINDOW_LATENCY = 3;
+  localparam int HISTORY_INFO_LATENCY = 1;
+  localparam int HISTORY_BEAT_LATENCY = 2;
+  localparam int TRACKER_DRAIN_LATENCY = 1;
+  localparam int FRONT_DRAIN_CYCLES = 24;
+
+  // Elaboration checks
+  localparam int HISTORY_NEEDED = 1 + (LARGEST_PACKET + LINE_BYTES - 1) / LINE_BYTES;
+  localparam int HISTORY_MARGIN = HISTORY_LINES / 4;
+
+  // ==========================================================================
+  // Scalar types
+  // ==========================================================================
+
+  typedef logic [7:0] byte_t;
+  typedef logic [GEN_BITS-1:0] gen_t;
+  typedef logic [TAG_BITS-1:0] tag_t;
+  typedef logic [POS_BITS-1:0] pos_t;
+  typedef logic [LENGTH_BITS-1:0] length_t;
+  typedef logic [CARRY_BITS-1:0] carry_t;
+  typedef logic [CLASS_BITS-1:0] class_t;
+  typedef logic [FILTER_BITS-1:0] filter_t;
+  typedef filter_t [CLASSES-1:0] filter_map_t;
+  typedef logic [HASH_BITS-1:0] hash_t;
+  typedef logic [BUCKET_BITS-1:0] bucket_t;
+  typedef logic [ROW_BITS-1:0] row_t;
+  typedef logic [FP_BITS-1:0] fp_t;
+  typedef logic [RECORD_BITS-1:0] record_t;
+  typedef logic [SIG_BITS-1:0] sig_t;
+  typedef logic [TRACKER_BITS-1:0] entry_t;
+  typedef logic [REORDER_BITS-1:0] slot_index_t;
+  typedef logic [LINE_BITS-1:0] line_t;
+  typedef logic [GROUPS-1:0] group_mask_t;
+  typedef logic [MATCH_COUNT_BITS-1:0] match_count_t;
+  typedef byte_t [RECORD_KEPT_BYTES-1:0] record_data_t;
+  typedef byte_t [LINE_BYTES-1:0] line_data_t;
+  typedef byte_t [BEAT_BYTES-1:0] beat_data_t;
+  typedef byte_t [WINDOW_BYTES-1:0] window_bytes_t;
+
+  // Class lengths in index order
+  function automatic int class_length(input int index);
+    if (CLASSES == 8) begin
+      case (index)
+        0: return 2;
+        1: return 3;
+        2: return 4;
+        3: return 5;
+        4: return 6;
+        5: return 8;
+        6: return 12;
+        default: return 16;
+      endcase
+    end else begin
+      return (index == 0) ? 2 : 4;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Port field layouts
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                       eos;
+    group_mask_t                group_mask;
+    logic                       stream;
+    logic [SEQ_BITS-1:0]        seq;
+    logic [FLOW_FIELD_BITS-1:0] flow;
+  } tuser_in_t;
+
+  typedef struct packed {
+    logic      report;
+    tuser_in_t fields;
+  } tuser_out_t;
+
+  localparam int TUSER_IN_BITS = $bits(tuser_in_t);
+  localparam int TUSER_OUT_BITS = $bits(tuser_out_t);
+
+  // ==========================================================================
+  // Front end: ingress, window, hash, Bloom array, collector
+  // ==========================================================================
+
+  // Per-beat sideband carried down the fixed pipeline
+  typedef struct packed {
+    tag_t                       tag;
+    pos_t                       offset;
+    logic [BEAT_COUNT_BITS-1:0] count;
+    logic                       first;
+    logic                       last;
+    carry_t                     carried;
+    filter_map_t                map;
+  } beat_meta_t;
+
+  // ingress to window
+  typedef struct packed {
+    beat_meta_t                  meta;
+    beat_data_t                  data;
+    byte_t [HISTORY_BYTES-1:0]   carry;
+  } ingress_beat_t;
+
+  // window onwards, bytes indexed so that entry HISTORY_BYTES + i is beat byte i
+  typedef struct packed {
+    beat_meta_t    meta;
+    window_bytes_t folded;
+    window_bytes_t raw;
+  } scan_beat_t;
+
+  typedef logic [BEAT_BYTES-1:0][CLASSES-1:0] probe_mask_t;
+  typedef hash_t [BEAT_BYTES-1:0][CLASSES-1:0][HASHES-1:0] probe_hash_t;
+
+  // collector to tracker
+  typedef struct packed {
+    logic        mark;
+    tag_t        tag;
+    pos_t        end_pos;
+    class_t      class_index;
+    bucket_t     bucket;
+    fp_t         fp_folded;
+    fp_t         fp_exact;
+    slot_index_t slot;
+  } candidate_t;
+
+  // ==========================================================================
+  // Bucket table
+  // ==========================================================================
+
+  typedef struct packed {
+    logic    valid;
+    logic    nocase;
+    fp_t     fp;
+    record_t record;
+  } bucket_slot_t;
+
+  typedef struct packed {
+    logic                      next_valid;
+    row_t                      next;
+    bucket_slot_t [SLOTS-1:0]  slot;
+  } bucket_row_t;
+
+  typedef struct packed {
+    logic        write;
+    row_t        row;
+    bucket_row_t data;
+  } bucket_request_t;
+
+  // ==========================================================================
+  // Back end: tracker, cache, comparator, history, release
+  // ==========================================================================
+
+  // Record lookup context, travels with the record through cache and compare
+  typedef struct packed {
+    entry_t  entry;
+    tag_t    tag;
+    pos_t    end_pos;
+    class_t  class_index;
+    record_t record;
+  } lookup_t;
+
+  typedef struct packed {
+    logic         valid;
+    lookup_t      lookup;
+    logic         error;
+    record_data_t data;
+  } record_lane_t;
+
+  typedef struct packed {
+    logic    valid;
+    entry_t  entry;
+    logic    match;
+    logic    error;
+    sig_t    sig;
+  } compare_result_t;
+
+  typedef struct packed {
+    gen_t        generation;
+    group_mask_t group_mask;
+    carry_t      carried;
+    logic        first_match_mode;
+    logic        gap;
+    line_t       first_line;
+    tuser_in_t   user;
+  } packet_info_t;
+
+  typedef struct packed {
+    length_t length;
+    logic    oversize;
+  } packet_end_t;
+
+  typedef struct packed {
+    packet_info_t info;
+    logic         ended;
+    packet_end_t  closing;
+  } packet_entry_t;
+
+  typedef struct packed {
+    line_t                      line;
+    logic [BEAT_INDEX_BITS-1:0] beat;
+    beat_data_t                 data;
+  } history_write_t;
+
+  typedef struct packed {
+    slot_index_t      slot;
+    logic             mark;
+    tag_t             tag;
+    pos_t             end_pos;
+    logic             scan_error;
+    match_count_t     match_count;
+    sig_t [1:0]       sig;
+    entry_t           entry;
+  } reorder_write_t;
+
+  // ==========================================================================
+  // Command engine, registers, counters
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    OP_NOP     = 3'd0,
+    OP_ADD     = 3'd1,
+    OP_DELETE  = 3'd2,
+    OP_UNLINK  = 3'd3,
+    OP_REBUILD = 3'd4,
+    OP_INSERT  = 3'd5,
+    OP_SWAP    = 3'd6
+  } opcode_e;
+
+  typedef enum logic [3:0] {
+    ERR_NONE       = 4'd0,
+    ERR_OPCODE     = 4'd1,
+    ERR_HEAD       = 4'd2,
+    ERR_GENERATION = 4'd3,
+    ERR_RING_READ  = 4'd4,
+    ERR_FULL       = 4'd5,
+    ERR_NOT_FOUND  = 4'd6,
+    ERR_CLASS      = 4'd7,
+    ERR_REBUILD    = 4'd8
+  } command_error_e;
+
+  typedef enum logic [1:0] {
+    ENGINE_IDLE    = 2'd0,
+    ENGINE_RUNNING = 2'd1,
+    ENGINE_WAITING = 2'd2,
+    ENGINE_STOPPED = 2'd3
+  } engine_state_e;
+
+  // Filter write request from the command engine
+  typedef enum logic [1:0] {
+    FILTER_SET   = 2'd0,
+    FILTER_CLEAR = 2'd1
+  } filter_op_e;
+
+  typedef struct packed {
+    filter_op_e               op;
+    filter_t                  filter;
+    hash_t [HASHES-1:0]       index;
+  } filter_write_t;
+
+  typedef struct packed {
+    logic                      scan_enable;
+    logic                      first_match_mode;
+    logic                      engine_enable;
+    logic [AXI_ADDR_BITS-1:0]  table_base;
+    logic [AXI_ADDR_BITS-1:0]  ring_base;
+    logic [4:0]                ring_size_log2;
+    logic [15:0]               ring_producer;
+    logic [7:0]                chain_limit;
+    gen_t                      drain_gen;
+  } config_t;
+
+  typedef struct packed {
+    engine_state_e  state;
+    command_error_e error;
+    logic [15:0]    ring_consumer;
+    gen_t           current_gen;
+    filter_map_t    map;
+  } engine_status_t;
+
+  // Counter indexes
+  typedef enum int {
+    COUNT_PACKETS_IN,
+    COUNT_BYTES_IN,
+    COUNT_PACKETS_OUT,
+    COUNT_BYTES_OUT,
+    COUNT_CANDIDATES,
+    COUNT_BUCKET_HITS,
+    COUNT_RECORDS_FETCHED,
+    COUNT_CACHE_HITS,
+    COUNT_CACHE_MISSES,
+    COUNT_DRAM_READS,
+    COUNT_DRAM_ERRORS,
+    COUNT_MATCHES,
+    COUNT_REPORT_OVERFLOWS,
+    COUNT_SEQUENCE_GAPS,
+    COUNT_SCAN_ERRORS,
+    COUNT_OVERSIZE,
+    COUNT_PROTOCOL_FAULTS,
+    COUNT_DESCRIPTORS_DONE,
+    COUNT_DESCRIPTORS_FAILED,
+    COUNT_INPUT_STALLS,
+    COUNTERS
+  } counter_e;
+
+  localparam int COUNT_STEP_BITS = 7;
+  typedef logic [COUNTERS-1:0][COUNT_STEP_BITS-1:0] counter_steps_t;
+
+  // Interrupt causes
+  typedef enum int {
+    CAUSE_SCAN_ERROR,
+    CAUSE_DESCRIPTOR_FAILED,
+    CAUSE_DRAIN_REACHED,
+    CAUSE_PROTOCOL_FAULT,
+    CAUSE_DRAM_ERROR,
+    CAUSES
+  } cause_e;
+
+  typedef logic [CAUSES-1:0] causes_t;
+
+endpackage

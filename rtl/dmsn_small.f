@@ -1,0 +1,3 @@
++define+DMSN_BUILD_SMALL
+-F dmsn_rtl.f
+dmsn_top_small.sv
