@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_cocotb.sh : one cocotb test module on the simulator
+# ============================================================================
+# usage: run_cocotb.sh OUTDIR TOPLEVEL TEST_DIR TEST_MODULE FILELIST [ARGS...]
+set -euo pipefail
+
+outdir=$1
+toplevel=$2
+test_dir=$3
+test_module=$4
+filelist=$5
+shift 5
+
+root=$(pwd)
+mkdir -p "$outdir"
+rm -f "$outdir/results.xml"
+
+export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
+export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+export COCOTB_TEST_MODULES=$test_module
+export COCOTB_TOPLEVEL=$toplevel
+export COCOTB_RESULTS_FILE=$root/$outdir/results.xml
+export PYTHONPATH=$root/$test_dir:$root/dv/lib:${PYTHONPATH:-}
+export DMSN_ROOT=$root
+seed=${SEED:-1}
+export COCOTB_RANDOM_SEED=$seed
+
+cd "$outdir"
+poppy sim --timescale 1ns/1ps \
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
+  --two-state=random:"$seed" --two-state-module "$toplevel" \
+  -F "$root/$filelist" "$@" --top "$toplevel" > sim.log 2>&1 || true
+tail -n 40 sim.log
