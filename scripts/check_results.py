@@ -49,6 +49,17 @@ def main():
         if count == 0:
             failed += 1
             bad.append(f"{name}: no test executed")
+        log = path.parent / "sim.log"
+        errors = [line for line in log.read_text(errors="replace").splitlines()
+                  if line.startswith("ERROR:")] if log.exists() else ["no simulator log"]
+        if errors:
+            test = f"{path.parent.name}.assertions"
+            if test in known:
+                listed += 1
+                print(f"KNOWN ISSUE {test}")
+            else:
+                failed += 1
+                bad.append(f"FAIL {test}: {len(errors)} simulator errors, first: {errors[0]}")
     for line in bad:
         print(line)
     print(f"{passed} passed, {failed} failed")

@@ -1,1 +1,4 @@
+dmsn_command_pkg.sv
+dmsn_command_hash.sv
+dmsn_command_fetch.sv
 dmsn_command.sv

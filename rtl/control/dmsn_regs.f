@@ -1,1 +1,2 @@
+dmsn_regs_counters.sv
 dmsn_regs.sv

@@ -1,0 +1,8 @@
++define+DMSN_BUILD_LAYOUT
+../../../rtl/dmsn_pkg.sv
+../../../rtl/dmsn_hash_pkg.sv
+-F ../../../rtl/control/dmsn_command.f
+../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/common/dmsn_fifo.sv
+../../../rtl/checkers/dmsn_command_checker.sv
+dmsn_command_tb.sv

@@ -1,0 +1,7 @@
++define+DMSN_BUILD_SMALL
+../../../rtl/dmsn_pkg.sv
+-F ../../../rtl/control/dmsn_regs.f
+../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/common/dmsn_fifo.sv
+../../../rtl/checkers/dmsn_regs_checker.sv
+dmsn_regs_tb.sv

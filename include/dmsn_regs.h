@@ -1,0 +1,187 @@
+/* ========================================================================== */
+/* dmsn_regs.h : Damson-DPI registers and command descriptors                 */
+/* ========================================================================== */
+
+#ifndef DMSN_REGS_H
+#define DMSN_REGS_H
+
+/* ========================================================================== */
+/* Register offsets                                                           */
+/* ========================================================================== */
+
+#define DMSN_ID                    0x000u
+#define DMSN_BUILD                 0x004u
+#define DMSN_CTRL                  0x008u
+#define DMSN_STATUS                0x00Cu
+#define DMSN_INT_STATUS            0x010u
+#define DMSN_INT_ENABLE            0x014u
+#define DMSN_TABLE_BASE_LO         0x018u
+#define DMSN_TABLE_BASE_HI         0x01Cu
+#define DMSN_RING_BASE_LO          0x020u
+#define DMSN_RING_BASE_HI          0x024u
+#define DMSN_RING_SIZE             0x028u
+#define DMSN_RING_PRODUCER         0x02Cu
+#define DMSN_RING_CONSUMER         0x030u
+#define DMSN_CHAIN_LIMIT           0x034u
+#define DMSN_DRAIN_GEN_LO          0x038u
+#define DMSN_DRAIN_GEN_HI          0x03Cu
+#define DMSN_CUR_GEN_LO            0x040u
+#define DMSN_CUR_GEN_HI            0x044u
+#define DMSN_OLDEST_GEN_LO         0x048u
+#define DMSN_OLDEST_GEN_HI         0x04Cu
+#define DMSN_FILTER_MAP            0x050u
+#define DMSN_SNAPSHOT              0x054u
+#define DMSN_COUNTERS              0x100u
+
+/* Counter n, low word then high word */
+#define DMSN_COUNTER_LO(n)         (DMSN_COUNTERS + 8u * (n))
+#define DMSN_COUNTER_HI(n)         (DMSN_COUNTERS + 8u * (n) + 4u)
+
+#define DMSN_ID_VALUE              0x444D534Eu
+
+/* ========================================================================== */
+/* Register fields                                                            */
+/* ========================================================================== */
+
+/* BUILD */
+#define DMSN_BUILD_BEAT_BYTES_SHIFT      0u
+#define DMSN_BUILD_BEAT_BYTES_MASK       0x000000FFu
+#define DMSN_BUILD_CLASSES_SHIFT         8u
+#define DMSN_BUILD_CLASSES_MASK          0x00000F00u
+#define DMSN_BUILD_TRACKER_ENTRIES_SHIFT 16u
+#define DMSN_BUILD_TRACKER_ENTRIES_MASK  0xFFFF0000u
+
+/* CTRL */
+#define DMSN_CTRL_SCAN_ENABLE            0x00000001u
+#define DMSN_CTRL_FIRST_MATCH            0x00000002u
+#define DMSN_CTRL_ENGINE_ENABLE          0x00000004u
+#define DMSN_CTRL_ENGINE_RESTART         0x00000008u
+#define DMSN_CTRL_RESET                  0x00000001u
+
+/* STATUS */
+#define DMSN_STATUS_INIT_DONE            0x00000001u
+#define DMSN_STATUS_ENGINE_SHIFT         2u
+#define DMSN_STATUS_ENGINE_MASK          0x0000000Cu
+#define DMSN_STATUS_ERROR_SHIFT          4u
+#define DMSN_STATUS_ERROR_MASK           0x000000F0u
+
+/* STATUS engine state */
+#define DMSN_ENGINE_IDLE                 0u
+#define DMSN_ENGINE_RUNNING              1u
+#define DMSN_ENGINE_WAITING              2u
+#define DMSN_ENGINE_STOPPED              3u
+
+/* RING_SIZE, RING_PRODUCER, RING_CONSUMER, CHAIN_LIMIT */
+#define DMSN_RING_SIZE_MASK              0x0000001Fu
+#define DMSN_RING_INDEX_MASK             0x0000FFFFu
+#define DMSN_CHAIN_LIMIT_MASK            0x000000FFu
+#define DMSN_CHAIN_LIMIT_RESET           4u
+
+/* FILTER_MAP, physical filter of class c */
+#define DMSN_FILTER_MAP_SHIFT(c)         (4u * (c))
+#define DMSN_FILTER_MAP_MASK(c)          (0xFu << DMSN_FILTER_MAP_SHIFT(c))
+
+/* SNAPSHOT */
+#define DMSN_SNAPSHOT_COPY               0x00000001u
+
+/* ========================================================================== */
+/* Interrupt causes (INT_STATUS and INT_ENABLE bits)                          */
+/* ========================================================================== */
+
+#define DMSN_CAUSE_SCAN_ERROR            0x00000001u
+#define DMSN_CAUSE_DESCRIPTOR_FAILED     0x00000002u
+#define DMSN_CAUSE_DRAIN_REACHED         0x00000004u
+#define DMSN_CAUSE_PROTOCOL_FAULT        0x00000008u
+#define DMSN_CAUSE_DRAM_ERROR            0x00000010u
+#define DMSN_CAUSES                      5u
+
+/* ========================================================================== */
+/* Counter indexes                                                            */
+/* ========================================================================== */
+
+#define DMSN_COUNT_PACKETS_IN            0u
+#define DMSN_COUNT_BYTES_IN              1u
+#define DMSN_COUNT_PACKETS_OUT           2u
+#define DMSN_COUNT_BYTES_OUT             3u
+#define DMSN_COUNT_CANDIDATES            4u
+#define DMSN_COUNT_BUCKET_HITS           5u
+#define DMSN_COUNT_RECORDS_FETCHED       6u
+#define DMSN_COUNT_CACHE_HITS            7u
+#define DMSN_COUNT_CACHE_MISSES          8u
+#define DMSN_COUNT_DRAM_READS            9u
+#define DMSN_COUNT_DRAM_ERRORS           10u
+#define DMSN_COUNT_MATCHES               11u
+#define DMSN_COUNT_REPORT_OVERFLOWS      12u
+#define DMSN_COUNT_SEQUENCE_GAPS         13u
+#define DMSN_COUNT_SCAN_ERRORS           14u
+#define DMSN_COUNT_OVERSIZE_PACKETS      15u
+#define DMSN_COUNT_PROTOCOL_FAULTS       16u
+#define DMSN_COUNT_DESCRIPTORS_DONE      17u
+#define DMSN_COUNT_DESCRIPTORS_FAILED    18u
+#define DMSN_COUNT_INPUT_STALLS          19u
+#define DMSN_COUNTERS_USED               20u
+
+/* ========================================================================== */
+/* Command descriptor                                                         */
+/* ========================================================================== */
+
+#define DMSN_DESCRIPTOR_BYTES            64u
+
+/* Byte offsets */
+#define DMSN_DESC_OPCODE                 0u
+#define DMSN_DESC_FLAGS                  1u
+#define DMSN_DESC_CLASS                  2u
+#define DMSN_DESC_RECORD                 4u
+#define DMSN_DESC_ROW                    6u
+#define DMSN_DESC_HEAD                   8u
+#define DMSN_DESC_GENERATION             16u
+#define DMSN_DESC_SUFFIX                 48u
+#define DMSN_DESC_SUFFIX_BYTES           16u
+
+/* Flags */
+#define DMSN_DESC_FLAG_COMMIT            0x01u
+#define DMSN_DESC_FLAG_NOCASE            0x02u
+#define DMSN_DESC_FLAG_NEW_ROW           0x04u
+#define DMSN_DESC_FLAG_ROW_UNLINK        0x08u
+
+/* Row and head value for the home row or no row */
+#define DMSN_ROW_NONE                    0xFFFFu
+
+/* Opcodes */
+#define DMSN_OP_NOP                      0u
+#define DMSN_OP_ADD                      1u
+#define DMSN_OP_DELETE                   2u
+#define DMSN_OP_UNLINK                   3u
+#define DMSN_OP_REBUILD                  4u
+#define DMSN_OP_INSERT                   5u
+#define DMSN_OP_SWAP                     6u
+
+/* Error codes (STATUS.ERROR) */
+#define DMSN_ERR_NONE                    0u
+#define DMSN_ERR_OPCODE                  1u
+#define DMSN_ERR_HEAD                    2u
+#define DMSN_ERR_GENERATION              3u
+#define DMSN_ERR_RING_READ               4u
+#define DMSN_ERR_FULL                    5u
+#define DMSN_ERR_NOT_FOUND               6u
+#define DMSN_ERR_CLASS                   7u
+#define DMSN_ERR_REBUILD                 8u
+
+/* ========================================================================== */
+/* Signature record                                                           */
+/* ========================================================================== */
+
+#define DMSN_RECORD_BYTES                128u
+#define DMSN_RECORD_ADD_GEN              0u
+#define DMSN_RECORD_DELETE_GEN           8u
+#define DMSN_RECORD_SIGNATURE_ID         16u
+#define DMSN_RECORD_LENGTH               18u
+#define DMSN_RECORD_CLASS                19u
+#define DMSN_RECORD_FLAGS                20u
+#define DMSN_RECORD_GROUP                21u
+#define DMSN_RECORD_OFFSET               22u
+#define DMSN_RECORD_DEPTH                24u
+#define DMSN_RECORD_SIGNATURE_END        96u
+#define DMSN_RECORD_FLAG_NOCASE          0x01u
+
+#endif

@@ -1,0 +1,146 @@
+// ============================================================================
+// dmsn_command_checker.sv : command engine assertions
+// ============================================================================
+
+module dmsn_command_checker
+  import dmsn_pkg::*;
+  import dmsn_command_pkg::*;
+#(
+    parameter int COUNT_BITS = $clog2(PREFETCH_DEPTH + 1),
+    parameter int OUTSTANDING_BITS = $clog2(2 * PREFETCH_DEPTH + 1)
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   init_done,
+    input logic                                   engine_enable,
+    input logic                                   command_axi_valid,
+    input logic            [   AXI_ADDR_BITS-1:0] command_axi_addr,
+    input logic            [                 7:0] command_axi_len,
+    input logic                                   axi_command_ready,
+    input logic                                   command_bloom_write_valid,
+    input filter_write_t                          command_bloom_write,
+    input logic                                   bloom_command_write_ready,
+    input logic                                   command_tracker_valid,
+    input bucket_request_t                        command_tracker_request,
+    input logic                                   tracker_command_ready,
+    input logic                                   command_cache_invalidate_valid,
+    input record_t                                command_cache_invalidate_record,
+    input logic                                   cache_command_invalidate_ready,
+    input logic                                   engine_fetch_pop,
+    input logic            [                 7:0] descriptor_opcode,
+    input logic                                   buffer_push,
+    input logic            [      COUNT_BITS-1:0] buffer_count_q,
+    input logic            [      COUNT_BITS-1:0] reserved_q,
+    input logic            [OUTSTANDING_BITS-1:0] outstanding_q,
+    input logic                                   axi_command_valid
+);
+
+  localparam logic [COUNT_BITS-1:0] DEPTH_COUNT = COUNT_BITS'(PREFETCH_DEPTH);
+
+  // Handshakes
+  dmsn_handshake_checker #(
+      .WIDTH(AXI_ADDR_BITS + 8)
+  ) u_ring_request (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (command_axi_valid),
+      .ready  (axi_command_ready),
+      .payload({command_axi_addr, command_axi_len})
+  );
+
+  dmsn_handshake_checker #(
+      .WIDTH($bits(filter_write_t))
+  ) u_filter_write (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (command_bloom_write_valid),
+      .ready  (bloom_command_write_ready),
+      .payload(command_bloom_write)
+  );
+
+  dmsn_handshake_checker #(
+      .WIDTH($bits(bucket_request_t))
+  ) u_bucket_request (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (command_tracker_valid),
+      .ready  (tracker_command_ready),
+      .payload(command_tracker_request)
+  );
+
+  dmsn_handshake_checker #(
+      .WIDTH(RECORD_BITS)
+  ) u_invalidate (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (command_cache_invalidate_valid),
+      .ready  (cache_command_invalidate_ready),
+      .payload(command_cache_invalidate_record)
+  );
+
+  // Every filter write of an ADD follows a row write accepted for that ADD
+  logic link_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_seen_q <= 1'b0;
+    end else if (engine_fetch_pop) begin
+      link_seen_q <= 1'b0;
+    end else if (command_tracker_valid && tracker_command_ready && command_tracker_request.write) begin
+      link_seen_q <= 1'b1;
+    end
+  end
+
+  add_filter_after_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_bloom_write_valid && (descriptor_opcode == 8'(OP_ADD)) |-> link_seen_q);
+
+  // Nothing runs before the initialization sweep is done
+  quiet_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init_done |-> !command_axi_valid && !command_tracker_valid && !command_bloom_write_valid
+                   && !command_cache_invalidate_valid);
+
+  start_only_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_fetch_pop |-> init_done && engine_enable);
+
+  // Prefetch buffer and ring read accounting
+  buffer_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_push |-> buffer_count_q < DEPTH_COUNT);
+
+  reservation_covers_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_count_q <= reserved_q);
+
+  beat_was_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_command_valid |-> outstanding_q != '0);
+
+endmodule
+
+bind dmsn_command dmsn_command_checker u_command_checker (
+    .clk                            (clk),
+    .rst_n                          (rst_n),
+    .init_done                      (init_done),
+    .engine_enable                  (regs_config.engine_enable),
+    .command_axi_valid              (command_axi_valid),
+    .command_axi_addr               (command_axi_addr),
+    .command_axi_len                (command_axi_len),
+    .axi_command_ready              (axi_command_ready),
+    .command_bloom_write_valid      (command_bloom_write_valid),
+    .command_bloom_write            (command_bloom_write),
+    .bloom_command_write_ready      (bloom_command_write_ready),
+    .command_tracker_valid          (command_tracker_valid),
+    .command_tracker_request        (command_tracker_request),
+    .tracker_command_ready          (tracker_command_ready),
+    .command_cache_invalidate_valid (command_cache_invalidate_valid),
+    .command_cache_invalidate_record(command_cache_invalidate_record),
+    .cache_command_invalidate_ready (cache_command_invalidate_ready),
+    .engine_fetch_pop               (engine_fetch_pop),
+    .descriptor_opcode              (descriptor_q.fields.opcode),
+    .buffer_push                    (u_fetch.buffer_push),
+    .buffer_count_q                 (u_fetch.buffer_count_q),
+    .reserved_q                     (u_fetch.reserved_q),
+    .outstanding_q                  (u_fetch.outstanding_q),
+    .axi_command_valid              (axi_command_valid)
+);

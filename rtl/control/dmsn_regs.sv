@@ -1,0 +1,448 @@
+// ============================================================================
+// dmsn_regs.sv : AXI4-Lite register file, counters and interrupt
+// ============================================================================
+
+module dmsn_regs
+  import dmsn_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic           [AXIL_ADDR_BITS-1:0] s_axil_awaddr,
+    input  logic           [               2:0] s_axil_awprot,
+    input  logic                                s_axil_awvalid,
+    output logic                                s_axil_awready,
+    input  logic           [AXIL_DATA_BITS-1:0] s_axil_wdata,
+    input  logic           [               3:0] s_axil_wstrb,
+    input  logic                                s_axil_wvalid,
+    output logic                                s_axil_wready,
+    output logic           [               1:0] s_axil_bresp,
+    output logic                                s_axil_bvalid,
+    input  logic                                s_axil_bready,
+    input  logic           [AXIL_ADDR_BITS-1:0] s_axil_araddr,
+    input  logic           [               2:0] s_axil_arprot,
+    input  logic                                s_axil_arvalid,
+    output logic                                s_axil_arready,
+    output logic           [AXIL_DATA_BITS-1:0] s_axil_rdata,
+    output logic           [               1:0] s_axil_rresp,
+    output logic                                s_axil_rvalid,
+    input  logic                                s_axil_rready,
+    input  logic                                init_done,
+    output config_t                             regs_config,
+    output logic                                regs_command_restart,
+    input  engine_status_t                      command_regs_status,
+    input  gen_t                                release_regs_oldest_gen,
+    input  counter_steps_t                      counts,
+    input  causes_t                             causes,
+    output logic                                irq
+);
+
+  typedef logic [AXIL_DATA_BITS-1:0] word_t;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_ID = 12'h000;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_BUILD = 12'h004;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CTRL = 12'h008;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_STATUS = 12'h00c;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_INT_STATUS = 12'h010;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_INT_ENABLE = 12'h014;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE_LO = 12'h018;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE_HI = 12'h01c;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_BASE_LO = 12'h020;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_BASE_HI = 12'h024;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_SIZE = 12'h028;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_PRODUCER = 12'h02c;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_CONSUMER = 12'h030;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CHAIN_LIMIT = 12'h034;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_DRAIN_GEN_LO = 12'h038;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_DRAIN_GEN_HI = 12'h03c;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CUR_GEN_LO = 12'h040;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CUR_GEN_HI = 12'h044;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_OLDEST_GEN_LO = 12'h048;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_OLDEST_GEN_HI = 12'h04c;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_FILTER_MAP = 12'h050;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_SNAPSHOT = 12'h054;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS = 12'h100;
+
+  localparam word_t ID_VALUE = 32'h444d534e;
+  localparam word_t BUILD_VALUE = {16'(TRACKER_ENTRIES), 4'd0, 4'(CLASSES), 8'(BEAT_BYTES)};
+
+  localparam logic [4:0] COUNTER_WORDS = 5'(COUNTERS);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  localparam int CTRL_SCAN_ENABLE = 0;
+  localparam int CTRL_FIRST_MATCH = 1;
+  localparam int CTRL_ENGINE_ENABLE = 2;
+  localparam int CTRL_ENGINE_RESTART = 3;
+
+  function automatic word_t merge(input word_t old_value, input word_t data,
+                                  input logic [3:0] strobe);
+    word_t result;
+    for (int i = 0; i < 4; i++) begin
+      result[8*i+:8] = strobe[i] ? data[8*i+:8] : old_value[8*i+:8];
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Write channels, address and data taken independently
+  // ==========================================================================
+
+  logic                       awready_q;
+  logic                       wready_q;
+  logic                       address_held_q;
+  logic                       data_held_q;
+  logic  [AXIL_ADDR_BITS-1:0] write_address_q;
+  word_t                      write_data_q;
+  logic  [               3:0] write_strobe_q;
+  logic                       bvalid_q;
+  logic  [               1:0] bresp_q;
+  logic                       write_fire;
+  logic                       address_held_next;
+  logic                       data_held_next;
+  logic                       write_known;
+
+  assign write_fire = address_held_q && data_held_q && !bvalid_q;
+
+  always_comb begin
+    address_held_next = address_held_q;
+    if (s_axil_awvalid && awready_q) begin
+      address_held_next = 1'b1;
+    end else if (write_fire) begin
+      address_held_next = 1'b0;
+    end
+    data_held_next = data_held_q;
+    if (s_axil_wvalid && wready_q) begin
+      data_held_next = 1'b1;
+    end else if (write_fire) begin
+      data_held_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready_q      <= 1'b0;
+      wready_q       <= 1'b0;
+      address_held_q <= 1'b0;
+      data_held_q    <= 1'b0;
+      bvalid_q       <= 1'b0;
+      bresp_q        <= RESP_OKAY;
+    end else begin
+      address_held_q <= address_held_next;
+      data_held_q    <= data_held_next;
+      awready_q      <= !address_held_next;
+      wready_q       <= !data_held_next;
+      if (write_fire) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= write_known ? RESP_OKAY : RESP_SLVERR;
+      end else if (s_axil_bready) begin
+        bvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Byte lanes come from the strobes, so the low address bits are dropped
+  always_ff @(posedge clk) begin
+    if (s_axil_awvalid && awready_q) begin
+      write_address_q <= {s_axil_awaddr[AXIL_ADDR_BITS-1:2], 2'b00};
+    end
+    if (s_axil_wvalid && wready_q) begin
+      write_data_q   <= s_axil_wdata;
+      write_strobe_q <= s_axil_wstrb;
+    end
+  end
+
+  assign s_axil_awready = awready_q;
+  assign s_axil_wready  = wready_q;
+  assign s_axil_bvalid  = bvalid_q;
+  assign s_axil_bresp   = bresp_q;
+
+  // ==========================================================================
+  // Stored registers
+  // ==========================================================================
+
+  word_t                       ctrl_q;
+  logic                        restart_q;
+  logic                        snapshot_q;
+  causes_t                     int_status_q;
+  causes_t                     int_enable_q;
+  logic    [AXI_ADDR_BITS-1:0] table_base_q;
+  logic    [AXI_ADDR_BITS-1:0] ring_base_q;
+  logic    [              4:0] ring_size_q;
+  logic    [             15:0] ring_producer_q;
+  logic    [              7:0] chain_limit_q;
+  gen_t                        drain_gen_q;
+  causes_t                     causes_q;
+  causes_t                     status_clear;
+  logic                        drain_reached_q;
+  word_t                       write_merged;
+  logic                        write_counter;
+
+  assign write_counter = (write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_COUNTERS[AXIL_ADDR_BITS-1:8])
+                      && (write_address_q[7:3] < COUNTER_WORDS);
+
+  always_comb begin
+    write_known = 1'b1;
+    case (write_address_q)
+      ADDRESS_ID, ADDRESS_BUILD, ADDRESS_CTRL, ADDRESS_STATUS, ADDRESS_INT_STATUS,
+      ADDRESS_INT_ENABLE, ADDRESS_TABLE_BASE_LO, ADDRESS_TABLE_BASE_HI, ADDRESS_RING_BASE_LO,
+      ADDRESS_RING_BASE_HI, ADDRESS_RING_SIZE, ADDRESS_RING_PRODUCER, ADDRESS_RING_CONSUMER,
+      ADDRESS_CHAIN_LIMIT, ADDRESS_DRAIN_GEN_LO, ADDRESS_DRAIN_GEN_HI, ADDRESS_CUR_GEN_LO,
+      ADDRESS_CUR_GEN_HI, ADDRESS_OLDEST_GEN_LO, ADDRESS_OLDEST_GEN_HI, ADDRESS_FILTER_MAP,
+      ADDRESS_SNAPSHOT:
+      write_known = 1'b1;
+      default: write_known = write_counter;
+    endcase
+  end
+
+  // Merged write value for the addressed register
+  always_comb begin
+    case (write_address_q)
+      ADDRESS_CTRL: write_merged = merge(ctrl_q, write_data_q, write_strobe_q);
+      ADDRESS_INT_ENABLE: write_merged = merge(word_t'(int_enable_q), write_data_q, write_strobe_q);
+      ADDRESS_TABLE_BASE_LO: write_merged = merge(table_base_q[31:0], write_data_q, write_strobe_q);
+      ADDRESS_TABLE_BASE_HI:
+      write_merged = merge(table_base_q[63:32], write_data_q, write_strobe_q);
+      ADDRESS_RING_BASE_LO: write_merged = merge(ring_base_q[31:0], write_data_q, write_strobe_q);
+      ADDRESS_RING_BASE_HI: write_merged = merge(ring_base_q[63:32], write_data_q, write_strobe_q);
+      ADDRESS_RING_SIZE: write_merged = merge(word_t'(ring_size_q), write_data_q, write_strobe_q);
+      ADDRESS_RING_PRODUCER:
+      write_merged = merge(word_t'(ring_producer_q), write_data_q, write_strobe_q);
+      ADDRESS_CHAIN_LIMIT:
+      write_merged = merge(word_t'(chain_limit_q), write_data_q, write_strobe_q);
+      ADDRESS_DRAIN_GEN_LO: write_merged = merge(drain_gen_q[31:0], write_data_q, write_strobe_q);
+      ADDRESS_DRAIN_GEN_HI: write_merged = merge(drain_gen_q[63:32], write_data_q, write_strobe_q);
+      default: write_merged = merge('0, write_data_q, write_strobe_q);
+    endcase
+  end
+
+  // W1C clears only the bytes written
+  assign status_clear = (write_fire && write_address_q == ADDRESS_INT_STATUS) ? causes_t'(merge(
+      '0, write_data_q, write_strobe_q
+  )) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q          <= 32'h1;
+      restart_q       <= 1'b0;
+      snapshot_q      <= 1'b0;
+      int_enable_q    <= '0;
+      table_base_q    <= '0;
+      ring_base_q     <= '0;
+      ring_size_q     <= '0;
+      ring_producer_q <= '0;
+      chain_limit_q   <= 8'd4;
+      drain_gen_q     <= '1;
+    end else begin
+      restart_q  <= 1'b0;
+      snapshot_q <= 1'b0;
+      if (write_fire) begin
+        case (write_address_q)
+          ADDRESS_CTRL: begin
+            ctrl_q    <= write_merged & 32'h7;
+            restart_q <= write_merged[CTRL_ENGINE_RESTART] && write_strobe_q[0];
+          end
+          ADDRESS_INT_ENABLE:    int_enable_q <= causes_t'(write_merged);
+          ADDRESS_TABLE_BASE_LO: table_base_q[31:0] <= write_merged;
+          ADDRESS_TABLE_BASE_HI: table_base_q[63:32] <= write_merged;
+          ADDRESS_RING_BASE_LO:  ring_base_q[31:0] <= write_merged;
+          ADDRESS_RING_BASE_HI:  ring_base_q[63:32] <= write_merged;
+          ADDRESS_RING_SIZE:     ring_size_q <= write_merged[4:0];
+          ADDRESS_RING_PRODUCER: ring_producer_q <= write_merged[15:0];
+          ADDRESS_CHAIN_LIMIT:   chain_limit_q <= write_merged[7:0];
+          ADDRESS_DRAIN_GEN_LO:  drain_gen_q[31:0] <= write_merged;
+          ADDRESS_DRAIN_GEN_HI:  drain_gen_q[63:32] <= write_merged;
+          ADDRESS_SNAPSHOT:      snapshot_q <= write_merged[0] && write_strobe_q[0];
+          default:               ;
+        endcase
+      end
+    end
+  end
+
+  assign regs_config = '{
+          scan_enable: ctrl_q[CTRL_SCAN_ENABLE],
+          first_match_mode: ctrl_q[CTRL_FIRST_MATCH],
+          engine_enable: ctrl_q[CTRL_ENGINE_ENABLE],
+          table_base: table_base_q,
+          ring_base: ring_base_q,
+          ring_size_log2: ring_size_q,
+          ring_producer: ring_producer_q,
+          chain_limit: chain_limit_q,
+          drain_gen: drain_gen_q
+      };
+
+  assign regs_command_restart = restart_q;
+
+  // ==========================================================================
+  // Interrupts
+  // ==========================================================================
+
+  logic oldest_high_above_q;
+  logic oldest_high_equal_q;
+  logic oldest_low_reached_q;
+
+  // Drain compare in halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_high_above_q  <= 1'b0;
+      oldest_high_equal_q  <= 1'b0;
+      oldest_low_reached_q <= 1'b0;
+      drain_reached_q      <= 1'b0;
+      causes_q             <= '0;
+      int_status_q         <= '0;
+      irq                  <= 1'b0;
+    end else begin
+      oldest_high_above_q <= release_regs_oldest_gen[63:32] > drain_gen_q[63:32];
+      oldest_high_equal_q <= release_regs_oldest_gen[63:32] == drain_gen_q[63:32];
+      oldest_low_reached_q <= release_regs_oldest_gen[31:0] >= drain_gen_q[31:0];
+      drain_reached_q <= oldest_high_above_q || (oldest_high_equal_q && oldest_low_reached_q);
+      causes_q <= causes;
+      int_status_q         <= (int_status_q & ~status_clear) | causes_q
+                            | (causes_t'(drain_reached_q) << CAUSE_DRAIN_REACHED);
+      irq <= |(int_status_q & int_enable_q);
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic [int'(COUNTERS)-1:0][GEN_BITS-1:0] counters_regs_snapshot;
+
+  dmsn_regs_counters u_counters (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .counts                (counts),
+      .regs_counters_snapshot(snapshot_q),
+      .counters_regs_snapshot(counters_regs_snapshot)
+  );
+
+  // ==========================================================================
+  // Read channel
+  // ==========================================================================
+
+  logic                       arready_q;
+  logic                       read_held_q;
+  logic  [AXIL_ADDR_BITS-1:0] read_address_q;
+  logic                       rvalid_q;
+  word_t                      rdata_q;
+  logic  [               1:0] rresp_q;
+  logic                       read_fire;
+  logic                       read_held_next;
+  word_t                      read_value;
+  logic                       read_known;
+  word_t                      current_gen_high_q;
+  word_t                      oldest_gen_high_q;
+  word_t                      filter_map_word;
+  word_t                      status_word;
+  logic  [               4:0] counter_index;
+  logic                       read_counter;
+
+  assign read_fire = read_held_q && !rvalid_q;
+  assign read_counter = (read_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_COUNTERS[AXIL_ADDR_BITS-1:8])
+                     && (read_address_q[7:3] < COUNTER_WORDS);
+  assign counter_index = read_address_q[7:3];
+
+  always_comb begin
+    read_held_next = read_held_q;
+    if (s_axil_arvalid && arready_q) begin
+      read_held_next = 1'b1;
+    end else if (read_fire) begin
+      read_held_next = 1'b0;
+    end
+  end
+
+  always_comb begin
+    filter_map_word = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      filter_map_word[4*c+:4] = 4'(command_regs_status.map[c]);
+    end
+    status_word = {
+      24'd0, 4'(command_regs_status.error), 2'(command_regs_status.state), 1'b0, init_done
+    };
+  end
+
+  always_comb begin
+    read_known = 1'b1;
+    read_value = '0;
+    case (read_address_q)
+      ADDRESS_ID:            read_value = ID_VALUE;
+      ADDRESS_BUILD:         read_value = BUILD_VALUE;
+      ADDRESS_CTRL:          read_value = ctrl_q;
+      ADDRESS_STATUS:        read_value = status_word;
+      ADDRESS_INT_STATUS:    read_value = word_t'(int_status_q);
+      ADDRESS_INT_ENABLE:    read_value = word_t'(int_enable_q);
+      ADDRESS_TABLE_BASE_LO: read_value = table_base_q[31:0];
+      ADDRESS_TABLE_BASE_HI: read_value = table_base_q[63:32];
+      ADDRESS_RING_BASE_LO:  read_value = ring_base_q[31:0];
+      ADDRESS_RING_BASE_HI:  read_value = ring_base_q[63:32];
+      ADDRESS_RING_SIZE:     read_value = word_t'(ring_size_q);
+      ADDRESS_RING_PRODUCER: read_value = word_t'(ring_producer_q);
+      ADDRESS_RING_CONSUMER: read_value = word_t'(command_regs_status.ring_consumer);
+      ADDRESS_CHAIN_LIMIT:   read_value = word_t'(chain_limit_q);
+      ADDRESS_DRAIN_GEN_LO:  read_value = drain_gen_q[31:0];
+      ADDRESS_DRAIN_GEN_HI:  read_value = drain_gen_q[63:32];
+      ADDRESS_CUR_GEN_LO:    read_value = command_regs_status.current_gen[31:0];
+      ADDRESS_CUR_GEN_HI:    read_value = current_gen_high_q;
+      ADDRESS_OLDEST_GEN_LO: read_value = release_regs_oldest_gen[31:0];
+      ADDRESS_OLDEST_GEN_HI: read_value = oldest_gen_high_q;
+      ADDRESS_FILTER_MAP:    read_value = filter_map_word;
+      ADDRESS_SNAPSHOT:      read_value = '0;
+      default: begin
+        read_known = read_counter;
+        for (int n = 0; n < COUNTERS; n++) begin
+          if (read_known && int'(counter_index) == n) begin
+            read_value = read_address_q[2] ? counters_regs_snapshot[n][63:32]
+                                           : counters_regs_snapshot[n][31:0];
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready_q          <= 1'b0;
+      read_held_q        <= 1'b0;
+      rvalid_q           <= 1'b0;
+      rresp_q            <= RESP_OKAY;
+      current_gen_high_q <= '0;
+      oldest_gen_high_q  <= '0;
+    end else begin
+      read_held_q <= read_held_next;
+      arready_q   <= !read_held_next;
+      if (read_fire) begin
+        rvalid_q <= 1'b1;
+        rresp_q  <= read_known ? RESP_OKAY : RESP_SLVERR;
+        // A low-word read holds the high word for the read that follows
+        if (read_address_q == ADDRESS_CUR_GEN_LO) begin
+          current_gen_high_q <= command_regs_status.current_gen[63:32];
+        end
+        if (read_address_q == ADDRESS_OLDEST_GEN_LO) begin
+          oldest_gen_high_q <= release_regs_oldest_gen[63:32];
+        end
+      end else if (s_axil_rready) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_arvalid && arready_q) begin
+      read_address_q <= {s_axil_araddr[AXIL_ADDR_BITS-1:2], 2'b00};
+    end
+    if (read_fire) begin
+      rdata_q <= read_value;
+    end
+  end
+
+  assign s_axil_arready = arready_q;
+  assign s_axil_rvalid  = rvalid_q;
+  assign s_axil_rdata   = rdata_q;
+  assign s_axil_rresp   = rresp_q;
+
+endmodule
