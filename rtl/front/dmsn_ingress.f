@@ -1,1 +1,2 @@
+dmsn_flow_context.sv
 dmsn_ingress.sv

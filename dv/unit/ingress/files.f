@@ -1,0 +1,8 @@
++define+DMSN_BUILD_SMALL
+../../../rtl/dmsn_pkg.sv
+../../../rtl/common/dmsn_ram_1r1w.sv
+../../../rtl/common/dmsn_fifo.sv
+../../../rtl/front/dmsn_flow_context.sv
+../../../rtl/front/dmsn_ingress.sv
+../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_ingress_checker.sv

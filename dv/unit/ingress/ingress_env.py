@@ -1,0 +1,367 @@
+# ============================================================================
+# ingress_env.py : ingress unit testbench environment
+# ============================================================================
+
+import collections
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from dmsn_tb import rng, start_clock
+from ingress_model import (CAUSE_PROTOCOL_FAULT, COUNT_STEP_BITS, COUNTERS, LINE_BYTES, Accepted,
+                           Beat, IngressModel, build_of, to_bytes, unpack)
+
+
+class IngressEnv:
+    """Drives the ingress ports cycle by cycle and checks them against the model."""
+
+    def __init__(self, dut, seed=0, valid_rate=0.8, credit_rate=0.8, release_delay=(4, 40),
+                 report_beat_rate=0.02):
+        self.dut = dut
+        self.build = build_of(dut)
+        self.random = rng(seed)
+        self.valid_rate = valid_rate
+        self.credit_rate = credit_rate
+        self.release_delay = release_delay
+        self.report_beat_rate = report_beat_rate
+
+        # Knobs a test may change between cycles
+        self.scan_enable = 1
+        self.first_match = 0
+        self.generation = 0
+        self.filter_map = 0
+        self.hold_release = False
+        self.extra_free = collections.deque()
+
+        self.queue = collections.deque()
+        self.current = None
+        self.cycle = 0
+        self.accepted_beats = 0
+        self.packet_beats = []
+        self.packets = []
+        self.model = IngressModel(self.build)
+
+        # Collector, release and rate-match state
+        self.credit_owed = 0
+        self.releases = collections.deque()
+        self.released_ahead = 0
+        self.tb_credits = self.build.collector_depth
+        self.tb_free_lines = self.build.history_lines
+        self.tb_free_tags = self.build.tags
+        self.tb_debt = 0
+        self.tb_in_packet = False
+        self.tb_packet_bytes = 0
+        self.tb_cut = False
+        self.tb_map = 0
+
+        # Observed outputs
+        self.window = []
+        self.tails = []
+        self.writes = []
+        self.starts = []
+        self.ends = []
+        self.counts = {name: 0 for name in COUNTERS}
+        self.cause_pulses = 0
+        self.stalls = 0
+        self.blocked_first = 0
+        self.open_lines = collections.deque()
+        self.owned_lines = set()
+
+    # ------------------------------------------------------------ setup
+
+    def zero_inputs(self):
+        dut = self.dut
+        for name in ("s_axis_tdata", "s_axis_tkeep", "s_axis_tlast", "s_axis_tuser",
+                     "s_axis_tvalid", "init_done", "regs_ingress_first_match",
+                     "command_ingress_generation", "command_ingress_map",
+                     "collector_ingress_credit", "release_ingress_tag_free",
+                     "release_ingress_lines_free_valid", "release_ingress_lines_free_count",
+                     "release_ingress_report_beat"):
+            getattr(dut, name).value = 0
+        dut.regs_ingress_scan_enable.value = 1
+
+    async def start(self):
+        """Reset, check tready stays low, and wait for the initialization sweep."""
+        dut = self.dut
+        start_clock(dut.clk)
+        self.zero_inputs()
+        dut.rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.s_axis_tready.value) == 0, "tready high during reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cycles = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycles += 1
+            assert int(dut.s_axis_tready.value) == 0, "tready high before init_done"
+            if int(dut.ingress_init_done.value):
+                break
+            assert cycles < self.build.flows, "initialization sweep longer than FLOWS cycles"
+        self.init_cycles = cycles
+        dut._log.info("initialization sweep took %d cycles", cycles)
+        await RisingEdge(dut.clk)
+        dut.init_done.value = 1
+        cocotb.start_soon(self.run())
+
+    # ------------------------------------------------------------ traffic
+
+    def send(self, beats):
+        self.queue.extend(beats)
+
+    def idle(self):
+        return not self.queue and self.current is None
+
+    async def wait_idle(self, settle=20):
+        while not self.idle():
+            await RisingEdge(self.dut.clk)
+        for _ in range(settle):
+            await RisingEdge(self.dut.clk)
+
+    async def drain(self):
+        """Wait until every packet has ended and been released."""
+        await self.wait_idle()
+        while self.releases or len(self.ends) < len(self.packets) or self.extra_free:
+            await RisingEdge(self.dut.clk)
+        for _ in range(10):
+            await RisingEdge(self.dut.clk)
+
+    # ------------------------------------------------------------ cycle loop
+
+    async def run(self):
+        dut = self.dut
+        build = self.build
+        random = self.random
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+
+            # Input beat, held until accepted
+            if self.current is None and self.queue and random.random() < self.valid_rate:
+                self.current = self.queue.popleft()
+            beat = self.current
+            if beat is not None:
+                dut.s_axis_tdata.value = int.from_bytes(beat.data, "little")
+                dut.s_axis_tkeep.value = beat.keep
+                dut.s_axis_tlast.value = int(beat.last)
+                dut.s_axis_tuser.value = beat.user
+            dut.s_axis_tvalid.value = int(beat is not None)
+            self.driven = (self.generation, self.filter_map, self.first_match, self.scan_enable)
+            dut.regs_ingress_scan_enable.value = self.scan_enable
+            dut.regs_ingress_first_match.value = self.first_match
+            dut.command_ingress_generation.value = self.generation
+            dut.command_ingress_map.value = self.filter_map
+
+            # Collector credits
+            credit = 0
+            if self.credit_owed and random.random() < self.credit_rate:
+                credit = min(self.credit_owed, random.randint(1, 2))
+            self.credit_owed -= credit
+            dut.collector_ingress_credit.value = credit
+
+            # Release in packet order
+            tag_free = 0
+            lines_free = 0
+            lines_valid = 0
+            if self.extra_free:
+                lines_free = self.extra_free.popleft()
+                lines_valid = 1
+                self.released_ahead += lines_free
+            elif (self.releases and not self.hold_release
+                  and self.releases[0][0] <= self.cycle):
+                _, lines = self.releases.popleft()
+                ahead = min(lines, self.released_ahead)
+                self.released_ahead -= ahead
+                tag_free = 1
+                lines_valid = 1
+                lines_free = lines - ahead
+            dut.release_ingress_tag_free.value = tag_free
+            dut.release_ingress_lines_free_valid.value = lines_valid
+            dut.release_ingress_lines_free_count.value = lines_free
+            report_beat = int(random.random() < self.report_beat_rate)
+            dut.release_ingress_report_beat.value = report_beat
+
+            await ReadOnly()
+            ready = int(dut.s_axis_tready.value)
+            self.check_ready(ready, beat)
+            accept = beat is not None and ready
+            if beat is not None and not ready:
+                self.stalls += 1
+            self.check_map(accept)
+            self.sample_outputs()
+            if lines_valid:
+                self.release_lines(lines_free)
+
+            # Model state after this cycle
+            if accept:
+                self.take(beat)
+                self.current = None
+            self.tb_credits += credit - int(bool(accept))
+            self.tb_free_tags += tag_free
+            self.tb_free_lines += lines_free if lines_valid else 0
+            self.tb_debt = max(0, self.tb_debt - 1) + report_beat
+            if accept and beat.last:
+                self.tb_debt += build.header_beats
+
+    # ------------------------------------------------------------ acceptance
+
+    def may_open(self):
+        build = self.build
+        return (not self.tb_cut and self.tb_packet_bytes % LINE_BYTES == 0
+                and self.tb_packet_bytes < build.largest_packet)
+
+    def check_ready(self, ready, beat):
+        """tready follows the acceptance rules of the interface document."""
+        first = not self.tb_in_packet
+        if first:
+            lines_ok = self.tb_free_lines >= 2 and self.tb_free_tags > 0 and self.driven[3]
+        else:
+            lines_ok = self.tb_free_lines >= 1 or not self.may_open()
+        allowed = self.tb_credits > 0 and self.tb_debt == 0 and lines_ok
+        if ready:
+            assert allowed, (f"cycle {self.cycle}: tready high with credits {self.tb_credits} "
+                             f"debt {self.tb_debt} lines {self.tb_free_lines} "
+                             f"tags {self.tb_free_tags} first {first}")
+        else:
+            assert not allowed, f"cycle {self.cycle}: tready low with every condition met"
+            if first and beat is not None and self.tb_free_lines < 2:
+                self.blocked_first += 1
+
+    def check_map(self, accept):
+        got = int(self.dut.ingress_command_map_active.value)
+        want = self.tb_map if self.tb_in_packet else self.driven[1]
+        assert got == want, f"cycle {self.cycle}: active map {got:#x}, expected {want:#x}"
+
+    def take(self, beat):
+        build = self.build
+        first = not self.tb_in_packet
+        if first:
+            self.packet_beats = []
+            self.packet_fields = self.driven[:3]
+            self.tb_packet_bytes = 0
+            self.tb_cut = False
+            self.tb_free_tags -= 1
+            self.tb_free_lines -= 1
+            self.tb_map = self.driven[1]
+        self.packet_beats.append(Beat.from_user(beat.data, beat.keep, beat.last, beat.user))
+        self.credit_owed += 1
+        self.accepted_beats += 1
+
+        # Lines this beat opens
+        full = (1 << build.beat_bytes) - 1
+        has_bytes = (beat.keep & 1) if beat.last else beat.keep == full
+        if has_bytes and not self.tb_cut:
+            if self.tb_packet_bytes >= build.largest_packet:
+                self.tb_cut = True
+            else:
+                if self.tb_packet_bytes % LINE_BYTES == 0:
+                    self.tb_free_lines -= 1
+                self.tb_packet_bytes += build.beat_bytes
+        self.tb_in_packet = not beat.last
+        if beat.last:
+            generation, filter_map, first_match = self.packet_fields
+            accepted = Accepted(self.packet_beats, generation, filter_map, bool(first_match))
+            self.packets.append(accepted)
+            self.model.packet(accepted)
+
+    # ------------------------------------------------------------ outputs
+
+    def sample_outputs(self):
+        dut = self.dut
+        build = self.build
+        if int(dut.ingress_window_valid.value):
+            fields = unpack(int(dut.ingress_window_beat.value), build.beat_fields())
+            meta = unpack(fields["meta"], build.meta_fields())
+            meta["data"] = to_bytes(fields["data"], build.beat_bytes)[:meta["count"]]
+            meta["carry"] = to_bytes(fields["carry"], build.history_bytes)
+            meta["cycle"] = self.cycle
+            self.window.append(meta)
+        if int(dut.ingress_history_tail_valid.value):
+            line = int(dut.ingress_history_tail_line.value)
+            self.claim_line(line, "tail")
+            self.tails.append({"line": line,
+                               "data": to_bytes(int(dut.ingress_history_tail_data.value),
+                                                LINE_BYTES)})
+        if int(dut.ingress_history_write_valid.value):
+            fields = unpack(int(dut.ingress_history_write.value), build.write_fields())
+            fields["data"] = to_bytes(fields["data"], build.beat_bytes)
+            if fields["beat"] == 0:
+                self.claim_line(fields["line"], "payload")
+            self.writes.append(fields)
+        if int(dut.ingress_history_start_valid.value):
+            info = unpack(int(dut.ingress_history_start_info.value), build.info_fields())
+            info["tag"] = int(dut.ingress_history_start_tag.value)
+            self.starts.append(info)
+        if int(dut.ingress_history_end_valid.value):
+            info = unpack(int(dut.ingress_history_end_info.value), build.end_fields())
+            info["tag"] = int(dut.ingress_history_end_tag.value)
+            self.ends.append(info)
+            lines = 1 + -(-info["length"] // LINE_BYTES)
+            delay = self.random.randint(*self.release_delay)
+            self.releases.append((self.cycle + delay, lines))
+        counts = int(dut.ingress_counts.value)
+        if counts:
+            mask = (1 << COUNT_STEP_BITS) - 1
+            for index, name in enumerate(COUNTERS):
+                self.counts[name] += (counts >> (COUNT_STEP_BITS * index)) & mask
+        if (int(dut.ingress_causes.value) >> CAUSE_PROTOCOL_FAULT) & 1:
+            self.cause_pulses += 1
+
+    def claim_line(self, line, what):
+        """A line is opened only when no unreleased packet holds it."""
+        assert line not in self.owned_lines, \
+            f"cycle {self.cycle}: {what} write opens line {line}, which is still live"
+        self.owned_lines.add(line)
+        self.open_lines.append(line)
+        assert len(self.open_lines) <= self.build.history_lines
+
+    def release_lines(self, count):
+        assert count <= len(self.open_lines), f"cycle {self.cycle}: released unopened lines"
+        for _ in range(count):
+            self.owned_lines.discard(self.open_lines.popleft())
+
+    # ------------------------------------------------------------ checks
+
+    def check(self):
+        model = self.model
+        dut = self.dut
+        assert len(self.window) == self.accepted_beats, \
+            f"{self.accepted_beats} beats accepted, {len(self.window)} sent down"
+        for index, (got, want) in enumerate(zip(self.window, model.window)):
+            where = f"window beat {index} (cycle {got['cycle']})"
+            for key in ("tag", "offset", "count", "first", "last", "carried", "map", "data"):
+                assert got[key] == want[key], f"{where}: {key} {got[key]!r} != {want[key]!r}"
+            if want["carry"] is not None:
+                carry = want["carry"]
+                tail = got["carry"][len(got["carry"]) - len(carry):] if carry else b""
+                assert tail == carry, f"{where}: carry {tail.hex()} != {carry.hex()}"
+        assert len(self.tails) == len(model.tails), \
+            f"{len(self.tails)} tail lines, expected {len(model.tails)}"
+        for index, (got, want) in enumerate(zip(self.tails, model.tails)):
+            assert got == want, f"tail line {index}: {got} != {want}"
+        assert len(self.writes) == len(model.writes), \
+            f"{len(self.writes)} history writes, expected {len(model.writes)}"
+        for index, (got, want) in enumerate(zip(self.writes, model.writes)):
+            assert got["line"] == want["line"] and got["beat"] == want["beat"], \
+                f"history write {index}: at {got['line']}.{got['beat']}, " \
+                f"expected {want['line']}.{want['beat']}"
+            data = got["data"][:len(want["data"])]
+            assert data == want["data"], f"history write {index}: data"
+        assert len(self.starts) == len(model.starts), "start entries"
+        for index, (got, want) in enumerate(zip(self.starts, model.starts)):
+            assert got == want, f"start entry {index}: {got} != {want}"
+        assert len(self.ends) == len(model.ends), "end entries"
+        for index, (got, want) in enumerate(zip(self.ends, model.ends)):
+            assert got == want, f"end entry {index}: {got} != {want}"
+        for name in COUNTERS:
+            want = model.counts.get(name, 0)
+            if name == "INPUT_STALLS":
+                want = self.stalls
+            assert self.counts[name] == want, f"counter {name}: {self.counts[name]} != {want}"
+        assert self.cause_pulses == model.fault_beats, \
+            f"PROTOCOL_FAULT cause {self.cause_pulses} times, {model.fault_beats} faulty beats"
+        dut._log.info("checked %d packets, %d beats, %d stalls, %d history writes",
+                      len(self.packets), self.accepted_beats, self.stalls, len(self.writes))

@@ -1,0 +1,9 @@
+TESTS += ingress ingress_large
+ingress_TOP          := dmsn_ingress
+ingress_DIR          := dv/unit/ingress
+ingress_MODULE       := test_ingress
+ingress_FILES        := dv/unit/ingress/files.f
+ingress_large_TOP    := dmsn_ingress
+ingress_large_DIR    := dv/unit/ingress
+ingress_large_MODULE := test_ingress
+ingress_large_FILES  := dv/unit/ingress/files_large.f

@@ -1,0 +1,6 @@
++define+DMSN_BUILD_SMALL
+../../../rtl/dmsn_pkg.sv
+../../../rtl/front/dmsn_window.sv
+../../../rtl/common/dmsn_fifo.sv
+../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_window_checker.sv

@@ -1,0 +1,9 @@
+TESTS += window window_large
+window_TOP          := dmsn_window
+window_DIR          := dv/unit/window
+window_MODULE       := test_window
+window_FILES        := dv/unit/window/files.f
+window_large_TOP    := dmsn_window
+window_large_DIR    := dv/unit/window
+window_large_MODULE := test_window
+window_large_FILES  := dv/unit/window/files_large.f
