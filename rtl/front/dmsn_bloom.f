@@ -1,1 +1,2 @@
+dmsn_bloom_write.sv
 dmsn_bloom.sv

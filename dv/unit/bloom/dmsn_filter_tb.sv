@@ -1,0 +1,58 @@
+// ============================================================================
+// dmsn_filter_tb.sv : hash unit chained into the Bloom array
+// ============================================================================
+
+module dmsn_filter_tb
+  import dmsn_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic bloom_init_done,
+
+    input logic        window_hash_valid,
+    input scan_beat_t  window_hash_beat,
+    input probe_mask_t window_hash_window_valid,
+
+    input  logic          command_bloom_write_valid,
+    input  filter_write_t command_bloom_write,
+    output logic          bloom_command_write_ready,
+
+    output logic        bloom_collector_valid,
+    output scan_beat_t  bloom_collector_beat,
+    output probe_mask_t bloom_collector_hit
+);
+
+  logic        hash_bloom_valid;
+  scan_beat_t  hash_bloom_beat;
+  probe_mask_t hash_bloom_window_valid;
+  probe_hash_t hash_bloom_hash;
+
+  dmsn_hash u_hash (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .window_hash_valid       (window_hash_valid),
+      .window_hash_beat        (window_hash_beat),
+      .window_hash_window_valid(window_hash_window_valid),
+      .hash_bloom_valid        (hash_bloom_valid),
+      .hash_bloom_beat         (hash_bloom_beat),
+      .hash_bloom_window_valid (hash_bloom_window_valid),
+      .hash_bloom_hash         (hash_bloom_hash)
+  );
+
+  dmsn_bloom u_bloom (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bloom_init_done          (bloom_init_done),
+      .hash_bloom_valid         (hash_bloom_valid),
+      .hash_bloom_beat          (hash_bloom_beat),
+      .hash_bloom_window_valid  (hash_bloom_window_valid),
+      .hash_bloom_hash          (hash_bloom_hash),
+      .command_bloom_write_valid(command_bloom_write_valid),
+      .command_bloom_write      (command_bloom_write),
+      .bloom_command_write_ready(bloom_command_write_ready),
+      .bloom_collector_valid    (bloom_collector_valid),
+      .bloom_collector_beat     (bloom_collector_beat),
+      .bloom_collector_hit      (bloom_collector_hit)
+  );
+
+endmodule

@@ -1,0 +1,10 @@
+TESTS += bloom
+bloom_TOP    := dmsn_bloom
+bloom_DIR    := dv/unit/bloom
+bloom_MODULE := test_bloom
+bloom_FILES  := dv/unit/bloom/files.f
+TESTS += filter_accuracy
+filter_accuracy_TOP    := dmsn_filter_tb
+filter_accuracy_DIR    := dv/unit/bloom
+filter_accuracy_MODULE := test_filter_accuracy
+filter_accuracy_FILES  := dv/unit/bloom/files_filter.f

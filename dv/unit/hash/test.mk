@@ -1,0 +1,9 @@
+TESTS += hash hash_large
+hash_TOP          := dmsn_hash
+hash_DIR          := dv/unit/hash
+hash_MODULE       := test_hash
+hash_FILES        := dv/unit/hash/files.f
+hash_large_TOP    := dmsn_hash
+hash_large_DIR    := dv/unit/hash
+hash_large_MODULE := test_hash
+hash_large_FILES  := dv/unit/hash/files_large.f

@@ -1,0 +1,71 @@
+# ============================================================================
+# test_hash.py : hash unit against a Python H3 model
+# ============================================================================
+
+import collections
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from dmsn_filter_model import build_of
+from dmsn_tb import reset, rng, start_clock, watchdog
+
+BEATS = 3000
+
+
+@cocotb.test()
+async def random_windows(dut):
+    build = build_of(dut.window_hash_window_valid)
+    dut._log.info("build %s", build.name)
+    start_clock(dut.clk)
+    cocotb.start_soon(watchdog(dut.clk, BEATS + 200))
+    dut.window_hash_valid.value = 0
+    dut.window_hash_beat.value = 0
+    dut.window_hash_window_valid.value = 0
+    await reset(dut)
+
+    random = rng()
+    beat_width = len(dut.window_hash_beat)
+    mask_width = len(dut.window_hash_window_valid)
+    expected = collections.deque()
+    latencies = set()
+    checked = 0
+    for cycle in range(BEATS + 10):
+        await FallingEdge(dut.clk)
+        valid = cycle < BEATS and random.random() < 0.8
+        beat = random.getrandbits(beat_width)
+        if random.random() < 0.2:
+            # Long runs of one byte value exercise the prefix structure
+            value = random.getrandbits(8)
+            beat = build.with_folded(beat, [value] * build.window_bytes)
+        window_valid = random.getrandbits(mask_width)
+        dut.window_hash_valid.value = int(valid)
+        dut.window_hash_beat.value = beat
+        dut.window_hash_window_valid.value = window_valid
+        if valid:
+            hashes = build.window_hashes(build.folded_bytes(beat))
+            expected.append((cycle, beat, window_valid, build.pack_hashes(hashes)))
+
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.hash_bloom_valid.value):
+            assert expected, f"cycle {cycle}: output beat without an input beat"
+            sent, beat_in, window_in, hash_in = expected.popleft()
+            latencies.add(cycle - sent + 1)
+            assert int(dut.hash_bloom_beat.value) == beat_in, f"cycle {cycle}: beat"
+            assert int(dut.hash_bloom_window_valid.value) == window_in, \
+                f"cycle {cycle}: window valid"
+            got = int(dut.hash_bloom_hash.value)
+            if got != hash_in:
+                ours = build.unpack_hashes(got)
+                theirs = build.unpack_hashes(hash_in)
+                for p in range(build.beat_bytes):
+                    for c in range(build.classes):
+                        assert ours[p][c] == theirs[p][c], \
+                            f"cycle {cycle}: position {p} class {c}: {ours[p][c]} != {theirs[p][c]}"
+            checked += 1
+
+    assert not expected, f"{len(expected)} beats never left"
+    assert len(latencies) == 1, f"latency varies: {sorted(latencies)}"
+    dut._log.info("checked %d beats, latency %d cycles", checked, latencies.pop())
+    assert checked > BEATS // 2
