@@ -6,7 +6,13 @@
 
 import pathlib
 import sys
+import re
 import xml.etree.ElementTree as ElementTree
+
+# The simulator's error line format is kept with the tool scripts
+ERROR_PATTERN = re.compile(
+    (pathlib.Path(__file__).resolve().parent.parent / "tools" / "sim_error_pattern")
+    .read_text().strip())
 
 
 def known_failures(path):
@@ -51,7 +57,7 @@ def main():
             bad.append(f"{name}: no test executed")
         log = path.parent / "sim.log"
         errors = [line for line in log.read_text(errors="replace").splitlines()
-                  if line.startswith("ERROR:")] if log.exists() else ["no simulator log"]
+                  if ERROR_PATTERN.search(line)] if log.exists() else ["no simulator log"]
         if errors:
             test = f"{path.parent.name}.assertions"
             if test in known:

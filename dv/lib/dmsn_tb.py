@@ -32,3 +32,22 @@ async def watchdog(clock, cycles, what="test"):
 
 def rng(seed_offset=0):
     return random.Random(cocotb.RANDOM_SEED + seed_offset)
+
+
+def simulator_errors():
+    """Errors the simulator has logged so far, such as failed assertions.
+
+    The log line format belongs to the simulator, so its pattern is kept with
+    the tool scripts.
+    """
+    import os
+    import re
+
+    root = os.environ["DMSN_ROOT"]
+    with open(os.path.join(root, "tools", "sim_error_pattern")) as handle:
+        pattern = re.compile(handle.read().strip())
+    path = os.path.join(os.getcwd(), "sim.log")
+    if not os.path.exists(path):
+        raise AssertionError("simulator log not found, assertion results unknown")
+    with open(path, errors="replace") as log:
+        return sum(1 for line in log if pattern.search(line))

@@ -1,1 +1,3 @@
+dmsn_reorder.sv
+dmsn_egress.sv
 dmsn_release.sv

@@ -1,0 +1,9 @@
++define+DMSN_BUILD_LARGE
+../../../rtl/dmsn_pkg.sv
+../../../rtl/common/dmsn_ram_1r1w.sv
+../../../rtl/common/dmsn_fifo.sv
+../../../rtl/back/dmsn_reorder.sv
+../../../rtl/back/dmsn_egress.sv
+../../../rtl/back/dmsn_release.sv
+../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_release_checker.sv

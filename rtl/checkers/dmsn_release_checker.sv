@@ -1,0 +1,265 @@
+// ============================================================================
+// dmsn_release_checker.sv : release, reorder and egress assertions
+// ============================================================================
+
+module dmsn_release_checker
+  import dmsn_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic        [     BEAT_BITS-1:0] m_axis_tdata,
+    input logic        [    BEAT_BYTES-1:0] m_axis_tkeep,
+    input logic                             m_axis_tlast,
+    input logic        [TUSER_OUT_BITS-1:0] m_axis_tuser,
+    input logic                             m_axis_tvalid,
+    input logic                             m_axis_tready,
+    input logic                             tracker_release_valid,
+    input slot_index_t                      tracker_release_slot,
+    input logic                             release_tracker_drain_valid,
+    input logic        [               2:0] release_tracker_drain_pair,
+    input logic                             release_collector_free,
+    input logic                             ingress_release_start,
+    input logic                             release_ingress_tag_free,
+    input logic                             release_ingress_lines_free_valid,
+
+    // Reorder internals
+    input logic               head_pop,
+    input slot_index_t        head_slot,
+    input logic               prefetch_push,
+    input logic               prefetch_push_ready,
+    input logic         [1:0] report_closed_q,
+    input logic         [1:0] report_ready_q,
+    input match_count_t [1:0] report_count_q,
+    input logic               update_valid,
+    input logic               retire_report_q,
+    input logic               update_report_q,
+    input logic               report_reopen,
+
+    // Egress internals
+    input logic out_push_valid,
+    input logic out_push_ready,
+    input logic report_finish,
+    input logic sent_push_ready,
+    input logic tag_free,
+    input logic sent_valid,
+    input logic report_setup,
+    input tag_t head_tag_q,
+    input tag_t reorder_egress_report_tag,
+    input logic out_nonempty,
+    input logic sent_nonempty
+);
+
+  localparam match_count_t CAP = MATCH_COUNT_BITS'(REPORT_CAP);
+
+  logic report_beat;
+  assign report_beat = m_axis_tuser[TUSER_OUT_BITS-1];
+
+  // ==========================================================================
+  // Output stream
+  // ==========================================================================
+
+  dmsn_handshake_checker #(
+      .WIDTH(BEAT_BITS + BEAT_BYTES + 1 + TUSER_OUT_BITS)
+  ) u_output (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (m_axis_tvalid),
+      .ready  (m_axis_tready),
+      .payload({m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser})
+  );
+
+  last_only_on_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tlast |-> report_beat);
+
+  // Header count of every report
+  logic report_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_open_q <= 1'b0;
+    end else if (m_axis_tvalid && m_axis_tready && report_beat) begin
+      report_open_q <= !m_axis_tlast;
+    end
+  end
+
+  report_count_capped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && report_beat && !report_open_q
+        |-> m_axis_tdata[MATCH_COUNT_BITS-1:0] <= CAP);
+
+  // ==========================================================================
+  // Slot credits and retire order
+  // ==========================================================================
+
+  logic        [REORDER_ENTRIES-1:0] slot_written_q;
+  slot_index_t                       retire_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_written_q <= '0;
+      retire_slot_q  <= '0;
+    end else begin
+      if (tracker_release_valid) begin
+        slot_written_q[tracker_release_slot] <= 1'b1;
+      end
+      if (release_collector_free) begin
+        slot_written_q[retire_slot_q] <= 1'b0;
+        retire_slot_q <= retire_slot_q + 1'b1;
+      end
+    end
+  end
+
+  slot_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracker_release_valid |-> !slot_written_q[tracker_release_slot]);
+
+  retire_in_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_collector_free |-> slot_written_q[retire_slot_q]);
+
+  drain_pair_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_tracker_drain_valid |-> release_tracker_drain_pair != 3'd0);
+
+  // ==========================================================================
+  // Tags
+  // ==========================================================================
+
+  logic [TAGS-1:0] tag_live_q;
+  tag_t            start_tag_q;
+  tag_t            free_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_live_q  <= '0;
+      start_tag_q <= '0;
+      free_tag_q  <= '0;
+    end else begin
+      if (ingress_release_start) begin
+        tag_live_q[start_tag_q] <= 1'b1;
+        start_tag_q <= start_tag_q + 1'b1;
+      end
+      if (release_ingress_tag_free) begin
+        tag_live_q[free_tag_q] <= 1'b0;
+        free_tag_q <= free_tag_q + 1'b1;
+      end
+    end
+  end
+
+  tag_started_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_release_start |-> !tag_live_q[start_tag_q]);
+
+  tag_freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_ingress_tag_free |-> tag_live_q[free_tag_q]);
+
+  lines_with_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_ingress_lines_free_valid == release_ingress_tag_free);
+
+  // ==========================================================================
+  // Reorder buffer
+  // ==========================================================================
+
+  slot_index_t expected_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_slot_q <= '0;
+    end else if (head_pop) begin
+      expected_slot_q <= expected_slot_q + 1'b1;
+    end
+  end
+
+  head_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_slot == expected_slot_q);
+
+  prefetch_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_push |-> prefetch_push_ready);
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    count_capped :
+    assert property (@(posedge clk) disable iff (!rst_n) report_count_q[slot] <= CAP);
+
+    ready_means_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      report_ready_q[slot] |-> report_closed_q[slot]);
+  end
+
+  update_into_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid |-> !report_ready_q[update_report_q]);
+
+  retire_into_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report_closed_q[retire_report_q] && !report_reopen |-> !head_pop);
+
+  // ==========================================================================
+  // Egress
+  // ==========================================================================
+
+  out_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push_valid |-> out_push_ready);
+
+  sent_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) report_finish |-> sent_push_ready);
+
+  free_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free |-> sent_valid);
+
+  report_for_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report_setup |-> reorder_egress_report_tag == head_tag_q);
+
+  // Output queue
+  valid_from_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid == out_nonempty);
+
+  last_has_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tlast |-> sent_nonempty);
+
+endmodule
+
+bind dmsn_release dmsn_release_checker u_release_checker (
+    .clk                             (clk),
+    .rst_n                           (rst_n),
+    .m_axis_tdata                    (m_axis_tdata),
+    .m_axis_tkeep                    (m_axis_tkeep),
+    .m_axis_tlast                    (m_axis_tlast),
+    .m_axis_tuser                    (m_axis_tuser),
+    .m_axis_tvalid                   (m_axis_tvalid),
+    .m_axis_tready                   (m_axis_tready),
+    .tracker_release_valid           (tracker_release_valid),
+    .tracker_release_slot            (tracker_release_write.slot),
+    .release_tracker_drain_valid     (release_tracker_drain_valid),
+    .release_tracker_drain_pair      (release_tracker_drain_pair),
+    .release_collector_free          (release_collector_free),
+    .ingress_release_start           (ingress_release_start),
+    .release_ingress_tag_free        (release_ingress_tag_free),
+    .release_ingress_lines_free_valid(release_ingress_lines_free_valid),
+    .head_pop                        (u_reorder.head_pop),
+    .head_slot                       (u_reorder.head.slot),
+    .prefetch_push                   (u_reorder.prefetch_push),
+    .prefetch_push_ready             (u_reorder.prefetch_push_ready),
+    .report_closed_q                 (u_reorder.report_closed_q),
+    .report_ready_q                  (u_reorder.report_ready_q),
+    .report_count_q                  (u_reorder.report_count_q),
+    .update_valid                    (u_reorder.update_valid),
+    .retire_report_q                 (u_reorder.retire_report_q),
+    .update_report_q                 (u_reorder.update_report_q),
+    .report_reopen                   (u_reorder.report_reopen),
+    .out_push_valid                  (u_egress.pipe_valid_q[dmsn_pkg::HISTORY_BEAT_LATENCY]),
+    .out_push_ready                  (u_egress.out_push_ready),
+    .report_finish                   (u_egress.report_finish),
+    .sent_push_ready                 (u_egress.sent_push_ready),
+    .tag_free                        (u_egress.tag_free),
+    .sent_valid                      (u_egress.sent_valid),
+    .report_setup                    (u_egress.report_setup),
+    .head_tag_q                      (u_egress.head_tag_q),
+    .reorder_egress_report_tag       (u_egress.reorder_egress_report_tag),
+    .out_nonempty                    (u_egress.out_count != '0),
+    .sent_nonempty                   (u_egress.sent_count != '0)
+);
