@@ -1,1 +1,2 @@
+dmsn_tracker_entries.sv
 dmsn_tracker.sv

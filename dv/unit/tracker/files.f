@@ -1,0 +1,9 @@
++define+DMSN_BUILD_SMALL
+../../../rtl/dmsn_pkg.sv
+../../../rtl/common/dmsn_fifo.sv
+../../../rtl/common/dmsn_ram_1r1w.sv
+../../../rtl/common/dmsn_ram_2r1w.sv
+../../../rtl/back/dmsn_tracker_entries.sv
+../../../rtl/back/dmsn_tracker.sv
+../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_tracker_checker.sv
