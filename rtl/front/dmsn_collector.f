@@ -1,1 +1,2 @@
+dmsn_collector_select.sv
 dmsn_collector.sv
