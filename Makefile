@@ -21,13 +21,19 @@ hash-tables:
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every build
 # ----------------------------------------------------------------------------
+# Waivers: the package holds all three build sets and each build reads one;
+# the register file ignores the AXI protection attributes; a sink net gathers
+# the fields a unit leaves unused so that lint sees them read; a width cast
+# that one build needs is a cast to the same type in another.
+SLANG_FLAGS := -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-port \
+  -Wno-unused-but-set-net -Wno-useless-cast
+
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	verilator --lint-only -Wall --timing -Irtl lint/verilator.vlt -F rtl/dmsn_$*.f \
 	  -F rtl/checkers/dmsn_checkers.f --top-module dmsn_top_$*
-	slang --top dmsn_top_$* -F rtl/dmsn_$*.f -F rtl/checkers/dmsn_checkers.f -Weverything \
-	  -Wno-unused-def -Wno-unused-but-set-net -Wno-unused-param
+	slang --top dmsn_top_$* -F rtl/dmsn_$*.f -F rtl/checkers/dmsn_checkers.f $(SLANG_FLAGS)
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -52,3 +58,11 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ----------------------------------------------------------------------------
+# Line and branch coverage of every registered test on Verilator
+# ----------------------------------------------------------------------------
+.PHONY: coverage
+coverage:
+	@python3 scripts/coverage.py --jobs $(JOBS) $(foreach t,$(TESTS),\
+	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1))

@@ -13,3 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/dmsn_regs.sv" -match "*s_axil_*addr*"
 lint_off -rule UNUSEDSIGNAL -file "*/dmsn_history.sv" -match "*window_end_pos_s1*"
 // Bound checkers use the asynchronous reset in disable iff clauses
 lint_off -rule SYNCASYNCNET -file "*/checkers/*"
+// The synchronized reset also feeds the checkers' disable clauses
+lint_off -rule SYNCASYNCNET -file "*/dmsn_reset_sync.sv"
+// Checkers observe only the fields that their properties name
+lint_off -rule UNUSEDSIGNAL -file "*/checkers/*"

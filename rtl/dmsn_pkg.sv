@@ -482,7 +482,7 @@ package dmsn_pkg;
   } counter_e;
 
   localparam int COUNT_STEP_BITS = 7;
-  typedef logic [COUNTERS-1:0][COUNT_STEP_BITS-1:0] counter_steps_t;
+  typedef logic [int'(COUNTERS)-1:0][COUNT_STEP_BITS-1:0] counter_steps_t;
 
   // Interrupt causes
   typedef enum int {
@@ -494,6 +494,6 @@ package dmsn_pkg;
     CAUSES
   } cause_e;
 
-  typedef logic [CAUSES-1:0] causes_t;
+  typedef logic [int'(CAUSES)-1:0] causes_t;
 
 endpackage

@@ -394,7 +394,7 @@ module dmsn_egress
 
   always_comb begin
     report_beat = '0;
-    report_beat.beat.data = beat_data_t'(report_image[report_index_q*WORDS_PER_BEAT+:WORDS_PER_BEAT]);
+    report_beat.beat.data = beat_data_t'(report_image[int'(report_index_q)*WORDS_PER_BEAT+:WORDS_PER_BEAT]);
     report_beat.beat.keep = report_last ? report_keep_q : '1;
     report_beat.beat.last = report_last;
     report_beat.beat.user.report = 1'b1;

@@ -1,4 +1,5 @@
-dmsn_common_checkers.sv
+dmsn_handshake_checker.sv
+dmsn_fifo_checker.sv
 dmsn_ingress_checker.sv
 dmsn_window_checker.sv
 dmsn_hash_checker.sv

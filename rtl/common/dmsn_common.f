@@ -1,5 +1,4 @@
 dmsn_reset_sync.sv
 dmsn_ram_1r1w.sv
 dmsn_ram_2r1w.sv
-dmsn_ram_1p.sv
 dmsn_fifo.sv

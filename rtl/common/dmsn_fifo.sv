@@ -19,6 +19,8 @@ module dmsn_fifo #(
 
   localparam int POINTER_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_BITS = $clog2(DEPTH + 1);
+  localparam logic [COUNT_BITS-1:0] FULL_COUNT = COUNT_BITS'(DEPTH);
+  localparam logic [POINTER_BITS-1:0] LAST_POINTER = POINTER_BITS'(DEPTH - 1);
 
   logic [WIDTH-1:0] storage_q[DEPTH];
   logic [POINTER_BITS-1:0] write_pointer_q;
@@ -27,7 +29,7 @@ module dmsn_fifo #(
   logic push;
   logic pop;
 
-  assign push_ready = (count_q != COUNT_BITS'(DEPTH));
+  assign push_ready = (count_q != FULL_COUNT);
   assign pop_valid = (count_q != '0);
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
@@ -49,10 +51,10 @@ module dmsn_fifo #(
       count_q <= '0;
     end else begin
       if (push) begin
-        write_pointer_q <= (write_pointer_q == POINTER_BITS'(DEPTH - 1)) ? '0 : write_pointer_q + 1'b1;
+        write_pointer_q <= (write_pointer_q == LAST_POINTER) ? '0 : write_pointer_q + 1'b1;
       end
       if (pop) begin
-        read_pointer_q <= (read_pointer_q == POINTER_BITS'(DEPTH - 1)) ? '0 : read_pointer_q + 1'b1;
+        read_pointer_q <= (read_pointer_q == LAST_POINTER) ? '0 : read_pointer_q + 1'b1;
       end
       if (push != pop) begin
         count_q <= push ? count_q + 1'b1 : count_q - 1'b1;

@@ -18,10 +18,10 @@ module dmsn_ram_1r1w #(
     output logic [WIDTH-1:0]         read_data
 );
 
+`ifdef DMSN_MACROS
   localparam int ADDRESS_BITS = $clog2(DEPTH);
   localparam int TOTAL_BITS = DEPTH * WIDTH;
 
-`ifdef DMSN_MACROS
   if (TOTAL_BITS >= 4096) begin : g_macro
     // Tile onto 64 x 64 register files
     localparam int MACRO_DEPTH = 64;
@@ -32,10 +32,18 @@ module dmsn_ram_1r1w #(
     localparam int ROW_BITS = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
 
     logic [PADDED_WIDTH-1:0] write_padded;
-    logic [ROW_TILES-1:0][PADDED_WIDTH-1:0] tile_data;
+    localparam int ROW_SLOTS = 1 << ROW_BITS;
+
+    // Tiles padded to a power of two so the read select cannot pass the end
+    logic [ROW_SLOTS-1:0][PADDED_WIDTH-1:0] tile_data;
     logic [ROW_BITS-1:0] read_row_q;
 
+    logic [5:0] macro_read_address;
+    logic [5:0] macro_write_address;
+
     assign write_padded = PADDED_WIDTH'(write_data);
+    assign macro_read_address = 6'(read_address);
+    assign macro_write_address = 6'(write_address);
 
     for (genvar row = 0; row < ROW_TILES; row++) begin : g_row
       logic row_write;
@@ -52,14 +60,18 @@ module dmsn_ram_1r1w #(
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (row_read),
-            .raddr_in (read_address[5:0]),
+            .raddr_in (macro_read_address),
             .rdata_out(tile_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
             .wen_in   (row_write),
-            .waddr_in (write_address[5:0]),
+            .waddr_in (macro_write_address),
             .wdata_in (write_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}})
         );
       end
+    end
+
+    for (genvar row = ROW_TILES; row < ROW_SLOTS; row++) begin : g_row_pad
+      assign tile_data[row] = '0;
     end
 
     if (ROW_TILES > 1) begin : g_row_select
@@ -75,7 +87,7 @@ module dmsn_ram_1r1w #(
     assign read_data = tile_data[read_row_q][WIDTH-1:0];
   end else begin : g_flops
 `else
-  begin : g_flops
+  if (1) begin : g_flops
 `endif
     logic [WIDTH-1:0] memory[DEPTH];
     logic [WIDTH-1:0] read_data_q;

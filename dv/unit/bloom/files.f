@@ -4,5 +4,6 @@
 ../../../rtl/common/dmsn_ram_2r1w.sv
 ../../../rtl/front/dmsn_bloom_write.sv
 ../../../rtl/front/dmsn_bloom.sv
-../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_bloom_checker.sv

@@ -6,7 +6,8 @@
 ../../../rtl/front/dmsn_hash.sv
 ../../../rtl/front/dmsn_bloom_write.sv
 ../../../rtl/front/dmsn_bloom.sv
-../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_hash_checker.sv
 ../../../rtl/checkers/dmsn_bloom_checker.sv
 dmsn_filter_tb.sv

@@ -1,4 +1,4 @@
 +define+DMSN_BUILD_SMALL
 ../../../rtl/dmsn_pkg.sv
 ../../../rtl/common/dmsn_fifo.sv
-../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv

@@ -4,5 +4,6 @@
 ../../../rtl/common/dmsn_fifo.sv
 ../../../rtl/front/dmsn_flow_context.sv
 ../../../rtl/front/dmsn_ingress.sv
-../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_ingress_checker.sv

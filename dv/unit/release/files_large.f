@@ -5,5 +5,6 @@
 ../../../rtl/back/dmsn_reorder.sv
 ../../../rtl/back/dmsn_egress.sv
 ../../../rtl/back/dmsn_release.sv
-../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_release_checker.sv

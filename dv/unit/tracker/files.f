@@ -5,5 +5,6 @@
 ../../../rtl/common/dmsn_ram_2r1w.sv
 ../../../rtl/back/dmsn_tracker_entries.sv
 ../../../rtl/back/dmsn_tracker.sv
-../../../rtl/checkers/dmsn_common_checkers.sv
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_tracker_checker.sv

@@ -1,0 +1,3 @@
++define+DMSN_BUILD_SMALL
+../../../rtl/dmsn_pkg.sv
+../../../rtl/common/dmsn_fifo.sv
