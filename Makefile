@@ -46,6 +46,7 @@ test:
 
 test-%:
 	@echo "== $*"
+	@mkdir -p $(BUILD_DIR)
 	@SEED=$(or $($*_SEED),1) $(SIM_COCOTB) $(BUILD_DIR)/test/$* $($*_TOP) $($*_DIR) \
 	  $($*_MODULE) $($*_FILES) > $(BUILD_DIR)/test-$*.log 2>&1 || true
 	@python3 scripts/check_results.py dv/known_failing.txt $(BUILD_DIR)/test/$*/results.xml
@@ -66,3 +67,11 @@ clean:
 coverage:
 	@python3 scripts/coverage.py --jobs $(JOBS) $(foreach t,$(TESTS),\
 	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1))
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults in copies of the RTL (dv/mutants.tsv)
+# ----------------------------------------------------------------------------
+MUTANT_WAIVED ?=
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS) --waived $(MUTANT_WAIVED)
