@@ -5,29 +5,29 @@
 module dmsn_axi_read_checker
   import dmsn_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     cache_axi_valid,
-    input logic                     axi_cache_ready,
-    input logic [    FILL_BITS-1:0] cache_axi_id,
-    input record_t                  cache_axi_record,
-    input logic                     command_axi_valid,
-    input logic                     axi_command_ready,
-    input logic [AXI_ADDR_BITS-1:0] command_axi_addr,
-    input logic [              7:0] command_axi_len,
-    input logic [  AXI_ID_BITS-1:0] m_axi_arid,
-    input logic [AXI_ADDR_BITS-1:0] m_axi_araddr,
-    input logic [              7:0] m_axi_arlen,
-    input logic [              2:0] m_axi_arsize,
-    input logic [              1:0] m_axi_arburst,
-    input logic [              3:0] m_axi_arcache,
-    input logic [              2:0] m_axi_arprot,
-    input logic                     m_axi_arvalid,
-    input logic                     m_axi_arready,
-    input logic [  AXI_ID_BITS-1:0] m_axi_rid,
-    input logic                     m_axi_rlast,
-    input logic                     m_axi_rvalid,
-    input logic                     m_axi_rready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        cache_axi_valid,
+    input logic                        axi_cache_ready,
+    input logic    [    FILL_BITS-1:0] cache_axi_id,
+    input record_t                     cache_axi_record,
+    input logic                        command_axi_valid,
+    input logic                        axi_command_ready,
+    input logic    [AXI_ADDR_BITS-1:0] command_axi_addr,
+    input logic    [              7:0] command_axi_len,
+    input logic    [  AXI_ID_BITS-1:0] m_axi_arid,
+    input logic    [AXI_ADDR_BITS-1:0] m_axi_araddr,
+    input logic    [              7:0] m_axi_arlen,
+    input logic    [              2:0] m_axi_arsize,
+    input logic    [              1:0] m_axi_arburst,
+    input logic    [              3:0] m_axi_arcache,
+    input logic    [              2:0] m_axi_arprot,
+    input logic                        m_axi_arvalid,
+    input logic                        m_axi_arready,
+    input logic    [  AXI_ID_BITS-1:0] m_axi_rid,
+    input logic                        m_axi_rlast,
+    input logic                        m_axi_rvalid,
+    input logic                        m_axi_rready
 );
 
   localparam int IDS = 1 << AXI_ID_BITS;
@@ -45,12 +45,19 @@ module dmsn_axi_read_checker
   dmsn_handshake_checker #(
       .WIDTH(AXI_ID_BITS + AXI_ADDR_BITS + 8 + 3 + 2 + 4 + 3)
   ) u_ar_checker (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (m_axi_arvalid),
-      .ready  (m_axi_arready),
-      .payload({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
-                m_axi_arcache, m_axi_arprot})
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_arvalid),
+      .ready(m_axi_arready),
+      .payload({
+        m_axi_arid,
+        m_axi_araddr,
+        m_axi_arlen,
+        m_axi_arsize,
+        m_axi_arburst,
+        m_axi_arcache,
+        m_axi_arprot
+      })
   );
 
   dmsn_handshake_checker #(
@@ -73,18 +80,21 @@ module dmsn_axi_read_checker
       .payload({command_axi_addr, command_axi_len})
   );
 
-  ar_fixed_fields : assert property (@(posedge clk) disable iff (!rst_n)
+  ar_fixed_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01
                       && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000);
 
-  fill_burst_length : assert property (@(posedge clk) disable iff (!rst_n)
+  fill_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && m_axi_arid != RING_ARID |-> m_axi_arlen == FILL_LEN);
 
-  fill_id_in_range : assert property (@(posedge clk) disable iff (!rst_n)
+  fill_id_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && m_axi_arid != RING_ARID |-> m_axi_arid < FILL_IDS);
 
-  rready_high : assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 m_axi_rready);
+  rready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
 
   // ==========================================================================
   // Outstanding bursts per ID
@@ -93,15 +103,15 @@ module dmsn_axi_read_checker
   // Each ID keeps the lengths of its outstanding bursts in order, because
   // AXI returns the bursts of one ID in request order.
   logic [IDS-1:0][BURST_QUEUE-1:0][7:0] length_q;
-  logic [IDS-1:0][QUEUE_BITS-1:0]       head_q;
-  logic [IDS-1:0][QUEUE_BITS-1:0]       tail_q;
-  logic [IDS-1:0][QUEUE_BITS:0]         count_q;
-  logic [IDS-1:0][7:0]                  beats_q;
+  logic [IDS-1:0][ QUEUE_BITS-1:0]      head_q;
+  logic [IDS-1:0][ QUEUE_BITS-1:0]      tail_q;
+  logic [IDS-1:0][   QUEUE_BITS:0]      count_q;
+  logic [IDS-1:0][            7:0]      beats_q;
   logic                                 ar_take;
   logic                                 r_take;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
-  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign r_take  = m_axi_rvalid && m_axi_rready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,13 +140,15 @@ module dmsn_axi_read_checker
     end
   end
 
-  queue_not_full : assert property (@(posedge clk) disable iff (!rst_n)
+  queue_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ar_take |-> count_q[m_axi_arid] < QUEUE_FULL);
 
-  r_id_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
-    r_take |-> count_q[m_axi_rid] != '0);
+  r_id_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> count_q[m_axi_rid] != '0);
 
-  rlast_matches_length : assert property (@(posedge clk) disable iff (!rst_n)
+  rlast_matches_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
     r_take && count_q[m_axi_rid] != '0
     |-> m_axi_rlast == (beats_q[m_axi_rid] == length_q[m_axi_rid][head_q[m_axi_rid]]));
 

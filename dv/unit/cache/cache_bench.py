@@ -1,0 +1,345 @@
+# ============================================================================
+# cache_bench.py : cache driver, out-of-order DRAM and scoreboard
+# ============================================================================
+
+import collections
+import random
+
+from cocotb.triggers import ReadOnly, RisingEdge
+
+# Build figures from the package, keyed by the width of lookup_t:
+# tracker entry bits, packet tag bits, cache sets and fills
+BUILDS = {
+    49: (7, 9, 256, 32),
+    45: (5, 7, 64, 16),
+    40: (3, 4, 4, 4),
+}
+POS_BITS = 14
+CLASS_BITS = 3
+RECORD_BITS = 16
+ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS = BUILDS[45]
+
+
+def select_build(lookup_bits):
+    global ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS
+    ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS = BUILDS[lookup_bits]
+
+RECORD_BYTES = 128
+KEPT_BYTES = 96
+BEAT_BYTES = 32
+RING_ID = 63
+HIT_LATENCY = 3
+
+
+def pack_lookup(uid, lane, record):
+    """Lookup fields: the candidate id spreads over entry, tag and end_pos,
+    and the class field carries the lane so that both lanes stay distinct."""
+    entry = uid & ((1 << ENTRY_BITS) - 1)
+    tag = (uid >> ENTRY_BITS) & ((1 << TAG_BITS) - 1)
+    end_pos = (uid >> (ENTRY_BITS + TAG_BITS)) & ((1 << POS_BITS) - 1)
+    value = entry
+    value = (value << TAG_BITS) | tag
+    value = (value << POS_BITS) | end_pos
+    value = (value << CLASS_BITS) | lane
+    value = (value << RECORD_BITS) | record
+    return value
+
+
+def unpack_lookup(value):
+    record = value & ((1 << RECORD_BITS) - 1)
+    value >>= RECORD_BITS
+    lane = value & ((1 << CLASS_BITS) - 1)
+    value >>= CLASS_BITS
+    end_pos = value & ((1 << POS_BITS) - 1)
+    value >>= POS_BITS
+    tag = value & ((1 << TAG_BITS) - 1)
+    value >>= TAG_BITS
+    entry = value
+    uid = entry | (tag << ENTRY_BITS) | (end_pos << (ENTRY_BITS + TAG_BITS))
+    return uid, lane, record
+
+
+def record_bytes(record, version):
+    generator = random.Random(record * 1000003 + version * 7919 + 1)
+    return bytes(generator.getrandbits(8) for _ in range(RECORD_BYTES))
+
+
+class Dram:
+    """Record table in DRAM that answers reads out of order."""
+
+    def __init__(self, base, rnd, latency=(100, 400)):
+        self.base = base
+        self.rnd = rnd
+        self.latency = latency
+        self.version = collections.defaultdict(int)
+        self.fail_always = set()
+        self.fail_next = collections.Counter()
+        self.hold_records = set()
+        self.ring = {}
+
+    def write(self, record):
+        self.version[record] += 1
+        return self.version[record]
+
+    def content(self, record, version):
+        return record_bytes(record, version)
+
+
+class CacheBench:
+    def __init__(self, dut, rnd, base=0x0000_0001_FFF0_0000):
+        select_build(len(dut.lookup_0))
+        self.dut = dut
+        self.rnd = rnd
+        self.dram = Dram(base, rnd)
+        self.cycle = 0
+        self.arready_rate = 0.8
+        self.lookups = collections.deque()
+        self.invalidations = collections.deque()
+        self.offer = None
+        self.invalidate_offer = None
+        self.invalidate_busy = False
+        self.outstanding = {}
+        self.responses = []
+        self.done_version = collections.defaultdict(int)
+        self.requests = []
+        self.bursts = []
+        self.beat = None
+        self.completed_errors = collections.defaultdict(list)
+        self.counts = collections.Counter()
+        self.next_uid = 1
+        self.ring_beats = []
+        self.errors = []
+        self.invalidate_record = None
+        self.interleave = False
+        self.last_burst = None
+        self.active = []
+        self.timed = collections.defaultdict(list)
+
+    # ------------------------------------------------------------------
+    # Stimulus
+    # ------------------------------------------------------------------
+
+    def lookup(self, records):
+        """Queue one candidate with one or two record lookups, return keys."""
+        uid = self.next_uid
+        self.next_uid += 1
+        self.lookups.append((uid, list(records)))
+        return [(uid, lane) for lane in range(len(records))]
+
+    def update(self, record):
+        """Host writes a new record version, then the engine invalidates it."""
+        self.invalidations.append(record)
+
+    def idle(self):
+        return (not self.lookups and self.offer is None and not self.outstanding
+                and not self.invalidations and self.invalidate_offer is None
+                and not self.invalidate_busy)
+
+    # ------------------------------------------------------------------
+    # Clocked loop
+    # ------------------------------------------------------------------
+
+    def init_inputs(self):
+        dut = self.dut
+        dut.table_base.value = self.dram.base
+        dut.lookup_valid.value = 0
+        dut.lookup_0.value = 0
+        dut.lookup_1.value = 0
+        dut.invalidate_valid.value = 0
+        dut.invalidate_record.value = 0
+        dut.ring_valid.value = 0
+        dut.ring_addr.value = 0
+        dut.ring_len.value = 0
+        dut.m_axi_arready.value = 0
+        dut.m_axi_rvalid.value = 0
+        dut.m_axi_rid.value = 0
+        dut.m_axi_rdata.value = 0
+        dut.m_axi_rresp.value = 0
+        dut.m_axi_rlast.value = 0
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            self.sample()
+
+    def drive(self):
+        dut = self.dut
+        for action in self.timed.pop(self.cycle, []):
+            action()
+        if self.offer is None and self.lookups:
+            self.offer = self.lookups.popleft()
+        if self.offer is not None:
+            uid, records = self.offer
+            dut.lookup_valid.value = (1 << len(records)) - 1
+            dut.lookup_0.value = pack_lookup(uid, 0, records[0])
+            if len(records) > 1:
+                dut.lookup_1.value = pack_lookup(uid, 1, records[1])
+        else:
+            dut.lookup_valid.value = 0
+
+        if self.invalidate_offer is None and not self.invalidate_busy and self.invalidations:
+            record = self.invalidations.popleft()
+            self.dram.write(record)
+            self.invalidate_offer = record
+        dut.invalidate_valid.value = int(self.invalidate_offer is not None)
+        if self.invalidate_offer is not None:
+            dut.invalidate_record.value = self.invalidate_offer
+
+        dut.m_axi_arready.value = int(self.rnd.random() < self.arready_rate)
+        self.drive_r()
+
+    def drive_r(self):
+        """One beat a cycle. With interleave set, beats of different IDs mix
+        and rvalid has gaps, as AXI allows."""
+        dut = self.dut
+        due = [b for b in self.bursts if b["due"] <= self.cycle
+               and b["record"] not in self.dram.hold_records]
+        if self.interleave:
+            self.beat = None
+            if due and len(self.active) < 4:
+                burst = self.rnd.choice(due)
+                self.bursts.remove(burst)
+                self.active.append(burst)
+            if self.active and self.rnd.random() < 0.85:
+                burst = self.rnd.choice(self.active)
+                self.beat = [burst, burst["next"]]
+        elif self.beat is None and due:
+            burst = self.rnd.choice(due)
+            self.bursts.remove(burst)
+            self.beat = [burst, 0]
+        if self.beat is None:
+            dut.m_axi_rvalid.value = 0
+            return
+        burst, index = self.beat
+        data = burst["data"][index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
+        dut.m_axi_rvalid.value = 1
+        dut.m_axi_rid.value = burst["id"]
+        dut.m_axi_rdata.value = int.from_bytes(data, "little")
+        dut.m_axi_rresp.value = 2 if burst["error"] else 0
+        dut.m_axi_rlast.value = int(index == burst["len"])
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.invalidate_done.value):
+            if not self.invalidate_busy:
+                self.errors.append(f"cycle {self.cycle}: done pulse without an invalidation")
+            self.invalidate_busy = False
+            record = self.invalidate_record
+            self.done_version[record] = self.dram.version[record]
+            self.counts["invalidations"] += 1
+        if int(dut.invalidate_valid.value) and int(dut.invalidate_ready.value):
+            self.invalidate_busy = True
+            self.invalidate_record = self.invalidate_offer
+            self.invalidate_offer = None
+
+        if int(dut.lookup_valid.value) and int(dut.lookup_ready.value):
+            uid, records = self.offer
+            for lane, record in enumerate(records):
+                self.outstanding[(uid, lane)] = dict(
+                    record=record, accepted=self.cycle,
+                    min_version=self.done_version[record])
+            self.offer = None
+
+        for lane in range(2):
+            if int(getattr(dut, f"result_valid_{lane}").value):
+                self.check_result(lane)
+        if int(dut.result_valid_0.value) and int(dut.result_valid_1.value):
+            uid0, _, _ = unpack_lookup(int(dut.result_lookup_0.value))
+            uid1, _, _ = unpack_lookup(int(dut.result_lookup_1.value))
+            if uid0 != uid1:
+                self.errors.append(f"cycle {self.cycle}: two lanes of different candidates")
+
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            self.take_ar()
+
+        if self.beat is not None and int(dut.m_axi_rready.value):
+            burst, index = self.beat
+            burst["next"] = index + 1
+            if self.last_burst is not None and self.last_burst is not burst \
+                    and self.last_burst in self.active:
+                self.counts["interleaved"] += 1
+            self.last_burst = burst
+            if index == burst["len"]:
+                if self.interleave:
+                    self.active.remove(burst)
+                self.beat = None
+                if burst["id"] != RING_ID and burst["error"]:
+                    self.completed_errors[burst["record"]].append(self.cycle)
+            elif not self.interleave:
+                self.beat = [burst, index + 1]
+
+        if int(dut.ring_data_valid.value):
+            self.ring_beats.append((int(dut.ring_data.value), int(dut.ring_last.value),
+                                    int(dut.ring_error.value)))
+
+        self.counts["hits"] += int(dut.cache_hits.value)
+        self.counts["misses"] += int(dut.cache_misses.value)
+        self.counts["reads"] += int(dut.dram_reads.value)
+        self.counts["errors"] += int(dut.dram_errors.value)
+        self.counts["error_cause"] += int(dut.dram_error_cause.value)
+
+    def take_ar(self):
+        dut = self.dut
+        ident = int(dut.m_axi_arid.value)
+        address = int(dut.m_axi_araddr.value)
+        length = int(dut.m_axi_arlen.value)
+        if int(dut.m_axi_arsize.value) != 5 or int(dut.m_axi_arburst.value) != 1 \
+                or int(dut.m_axi_arcache.value) != 3 or int(dut.m_axi_arprot.value) != 0:
+            self.errors.append(f"cycle {self.cycle}: AR fixed fields wrong")
+        if ident == RING_ID:
+            data = b"".join(self.dram.ring.get(address + 32 * i, bytes(32))
+                            for i in range(length + 1))
+            burst = dict(id=ident, record=None, len=length, data=data,
+                         error=address in self.dram.fail_always)
+        else:
+            offset = address - self.dram.base
+            if offset % RECORD_BYTES or length != 3 or ident >= FILLS:
+                self.errors.append(f"cycle {self.cycle}: fill AR malformed")
+            record = offset // RECORD_BYTES
+            version = self.dram.version[record]
+            error = record in self.dram.fail_always
+            if self.dram.fail_next[record]:
+                self.dram.fail_next[record] -= 1
+                error = True
+            burst = dict(id=ident, record=record, len=length, version=version,
+                         data=self.dram.content(record, version), error=error)
+            self.requests.append(dict(record=record, id=ident, cycle=self.cycle,
+                                      version=version, error=error))
+        burst["due"] = self.cycle + self.rnd.randint(*self.dram.latency)
+        burst["next"] = 0
+        self.bursts.append(burst)
+
+    def check_result(self, lane):
+        dut = self.dut
+        uid, lane_field, record = unpack_lookup(int(getattr(dut, f"result_lookup_{lane}").value))
+        key = (uid, lane_field)
+        expect = self.outstanding.pop(key, None)
+        if expect is None:
+            self.errors.append(f"cycle {self.cycle}: result {key} not outstanding")
+            return
+        if expect["record"] != record:
+            self.errors.append(f"cycle {self.cycle}: result {key} carries another record")
+        latency = self.cycle - expect["accepted"]
+        error = int(getattr(dut, f"result_error_{lane}").value)
+        data = int(getattr(dut, f"result_data_{lane}").value).to_bytes(KEPT_BYTES, "little")
+        version = None
+        if error:
+            if not any(c >= expect["accepted"] for c in self.completed_errors[record]):
+                self.errors.append(f"cycle {self.cycle}: result {key} error without an error read")
+        else:
+            versions = [v for v in range(expect["min_version"], self.dram.version[record] + 1)
+                        if self.dram.content(record, v)[:KEPT_BYTES] == data]
+            if not versions:
+                self.errors.append(f"cycle {self.cycle}: result {key} record {record} data is "
+                                   f"no version from {expect['min_version']}")
+            else:
+                version = versions[-1]
+        if latency < HIT_LATENCY:
+            self.errors.append(f"cycle {self.cycle}: result {key} after {latency} cycles")
+        self.responses.append(dict(key=key, record=record, lane=lane, latency=latency,
+                                   error=error, version=version, cycle=self.cycle,
+                                   accepted=expect["accepted"]))

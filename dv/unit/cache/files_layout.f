@@ -1,0 +1,10 @@
++define+DMSN_BUILD_LAYOUT
+../../../rtl/dmsn_pkg.sv
+../../../rtl/common/dmsn_ram_1r1w.sv
+../../../rtl/common/dmsn_ram_2r1w.sv
+../../../rtl/back/dmsn_cache.sv
+../../../rtl/control/dmsn_axi_read.sv
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_cache_checker.sv
+../../../rtl/checkers/dmsn_axi_read_checker.sv
+dmsn_cache_tb.sv

@@ -1,0 +1,319 @@
+# ============================================================================
+# test_cache.py : record cache and AXI read port against a DRAM model
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import cache_bench
+from cache_bench import HIT_LATENCY, CacheBench
+from dmsn_tb import reset, rng, start_clock, watchdog
+
+INIT_LIMIT = 6000
+
+
+async def setup(dut, seed_offset=0, cycles=60000):
+    start_clock(dut.clk)
+    cocotb.start_soon(watchdog(dut.clk, cycles))
+    bench = CacheBench(dut, rng(seed_offset))
+    bench.init_inputs()
+    await reset(dut)
+    waited = 0
+    while not int(dut.init_done.value):
+        assert not int(dut.lookup_ready.value), "lookup ready before init done"
+        assert not int(dut.invalidate_ready.value), "invalidate ready before init done"
+        await RisingEdge(dut.clk)
+        waited += 1
+        assert waited < INIT_LIMIT, "init sweep did not finish"
+    cocotb.start_soon(bench.run())
+    return bench
+
+
+async def drain(bench, limit=4000):
+    for _ in range(limit):
+        if bench.idle():
+            break
+        await RisingEdge(bench.dut.clk)
+    await ClockCycles(bench.dut.clk, 8)
+    if not bench.idle():
+        cache = bench.dut.u_cache
+        bench.dut._log.info("outstanding %s, queued %d, bursts %s, cycle %d", bench.outstanding,
+                            len(bench.lookups), [(b["id"], b["record"], b["due"]) for b in bench.bursts],
+                            bench.cycle)
+        for name in ("fill_valid_q", "fill_issued_q", "fill_returned_q", "fill_started_q",
+                     "wait_valid_q", "walking_q", "fill_free_q", "wait_free_q", "request_valid_q"):
+            bench.dut._log.info("%s = %s", name, getattr(cache, name).value)
+    assert bench.idle(), f"not drained: {len(bench.outstanding)} lookups outstanding"
+
+
+def finish(bench):
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    answered = len(bench.responses)
+    hits = sum(1 for r in bench.responses if r["latency"] == HIT_LATENCY)
+    assert bench.counts["hits"] == hits, f"CACHE_HITS {bench.counts['hits']} against {hits}"
+    assert bench.counts["hits"] + bench.counts["misses"] == answered, "hit and miss counts"
+    assert bench.counts["reads"] == len(bench.requests), "DRAM_READS"
+    error_beats = 4 * sum(1 for r in bench.requests if r["error"])
+    assert bench.counts["errors"] == error_beats, "DRAM_ERRORS"
+    assert bench.counts["error_cause"] == error_beats, "DRAM_ERROR cause"
+
+
+async def wait_answers(bench, keys, limit=2000):
+    for _ in range(limit):
+        answered = {r["key"] for r in bench.responses}
+        if all(k in answered for k in keys):
+            return
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError(f"lookups {keys} not answered")
+
+
+def result(bench, key):
+    found = [r for r in bench.responses if r["key"] == key]
+    assert len(found) == 1, f"{key} answered {len(found)} times"
+    return found[0]
+
+
+def reads_of(bench, record):
+    return [r for r in bench.requests if r["record"] == record]
+
+
+@cocotb.test()
+async def two_lane_hits(dut):
+    """Two records fetched once, then looked up together on both lanes."""
+    bench = await setup(dut, 1)
+    a, b = 5, 9
+    keys = bench.lookup([a]) + bench.lookup([b])
+    await wait_answers(bench, keys)
+    pair = bench.lookup([a, b])
+    await wait_answers(bench, pair)
+    first, second = result(bench, pair[0]), result(bench, pair[1])
+    assert first["latency"] == HIT_LATENCY and second["latency"] == HIT_LATENCY
+    assert first["cycle"] == second["cycle"], "lanes of one candidate apart"
+    assert first["lane"] == 0 and second["lane"] == 1
+    assert len(reads_of(bench, a)) == 1 and len(reads_of(bench, b)) == 1
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def merged_misses(dut):
+    """Lookups of one record while its fill is out share that fill."""
+    bench = await setup(dut, 2)
+    record = 77
+    keys = []
+    for _ in range(5):
+        keys += bench.lookup([record])
+    keys += bench.lookup([record, record])
+    await wait_answers(bench, keys)
+    assert len(reads_of(bench, record)) == 1, "merged misses read DRAM more than once"
+    replays = [result(bench, k) for k in keys]
+    assert all(r["latency"] > HIT_LATENCY for r in replays)
+    assert len({r["cycle"] for r in replays}) == len(replays), "replays share a cycle"
+    key = bench.lookup([record])
+    await wait_answers(bench, key)
+    assert result(bench, key[0])["latency"] == HIT_LATENCY
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def error_fill(dut):
+    """An error response answers every waiting lookup with error and installs nothing."""
+    bench = await setup(dut, 3)
+    record = 300
+    bench.dram.fail_next[record] = 1
+    keys = bench.lookup([record]) + bench.lookup([record]) + bench.lookup([record, 301])
+    await wait_answers(bench, keys)
+    for key in keys[:3]:
+        assert result(bench, key)["error"] == 1, f"{key} not flagged"
+    assert result(bench, keys[3])["error"] == 0
+    again = bench.lookup([record])
+    await wait_answers(bench, again)
+    answer = result(bench, again[0])
+    assert answer["error"] == 0 and answer["latency"] > HIT_LATENCY, "error fill was installed"
+    assert len(reads_of(bench, record)) == 2
+    hit = bench.lookup([record])
+    await wait_answers(bench, hit)
+    assert result(bench, hit[0])["latency"] == HIT_LATENCY
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def invalidate_cached_line(dut):
+    """An invalidation removes a cached line, so the next lookup reads DRAM again."""
+    bench = await setup(dut, 9)
+    record = 500
+    first = bench.lookup([record])
+    await wait_answers(bench, first)
+    hit = bench.lookup([record])
+    await wait_answers(bench, hit)
+    assert result(bench, hit[0])["latency"] == HIT_LATENCY
+    bench.update(record)
+    while bench.invalidate_busy or bench.invalidations or bench.invalidate_offer is not None:
+        await RisingEdge(dut.clk)
+    after = bench.lookup([record])
+    await wait_answers(bench, after)
+    answer = result(bench, after[0])
+    assert answer["latency"] > HIT_LATENCY and answer["version"] == 1, "old line still cached"
+    assert len(reads_of(bench, record)) == 2
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def invalidate_racing_fill(dut):
+    """A fill out at an invalidation serves only earlier lookups, a later lookup
+    starts its own fill, and the older fill returning last is not installed."""
+    bench = await setup(dut, 4)
+    record = 1000
+    bench.dram.latency = (400, 400)
+    early = bench.lookup([record])
+    await ClockCycles(dut.clk, 30)
+    assert len(reads_of(bench, record)) == 1
+    bench.update(record)
+    while bench.invalidate_busy or bench.invalidations or bench.invalidate_offer is not None:
+        await RisingEdge(dut.clk)
+    bench.dram.latency = (100, 100)
+    late = bench.lookup([record])
+    await wait_answers(bench, early + late)
+    first, second = result(bench, early[0]), result(bench, late[0])
+    assert len(reads_of(bench, record)) == 2, "later lookup did not start its own fill"
+    assert second["cycle"] < first["cycle"], "fills did not return out of order"
+    assert first["version"] == 0 and second["version"] == 1
+    check = bench.lookup([record])
+    await wait_answers(bench, check)
+    answer = result(bench, check[0])
+    assert answer["latency"] == HIT_LATENCY and answer["version"] == 1, "stale fill installed"
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def invalidate_at_fill_return(dut):
+    """Invalidation accepted on every cycle around a fill's return: the fill
+    must not be installed once it is stale (stale mark read early)."""
+    bench = await setup(dut, 5)
+    bench.dram.latency = (120, 120)
+    for offset in range(-6, 10):
+        record = 2000 + offset + 6
+        key = bench.lookup([record])
+        while not reads_of(bench, record):
+            await RisingEdge(dut.clk)
+        ar_cycle = reads_of(bench, record)[0]["cycle"]
+        # The last beat leaves DRAM at due + 3 and reaches the cache a cycle later
+        bench.timed[ar_cycle + 120 + 4 + offset].append(lambda r=record: bench.update(r))
+        await wait_answers(bench, key)
+        while bench.invalidate_busy or bench.invalidations or bench.invalidate_offer is not None:
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, 4)
+        check = bench.lookup([record])
+        await wait_answers(bench, check)
+        assert result(bench, check[0])["version"] == 1, f"offset {offset}: old line served"
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def lookup_at_fill_return(dut):
+    """A lookup accepted on every cycle around a fill's return is answered once,
+    and the record ends up in one way only."""
+    bench = await setup(dut, 6)
+    bench.dram.latency = (120, 120)
+    for offset in range(-6, 10):
+        record = 3000 + offset + 6
+        key = bench.lookup([record])
+        while not reads_of(bench, record):
+            await RisingEdge(dut.clk)
+        ar_cycle = reads_of(bench, record)[0]["cycle"]
+        extra = []
+        bench.timed[ar_cycle + 120 + 4 + offset].append(
+            lambda r=record: extra.extend(bench.lookup([r])))
+        await ClockCycles(dut.clk, 140)
+        await wait_answers(bench, key + extra)
+        assert extra, f"offset {offset}: lookup not issued"
+        for _ in range(2):
+            hit = bench.lookup([record])
+            await wait_answers(bench, hit)
+            assert result(bench, hit[0])["latency"] == HIT_LATENCY
+        # A second copy of the line in another way would survive the invalidation
+        bench.update(record)
+        while bench.invalidate_busy or bench.invalidations or bench.invalidate_offer is not None:
+            await RisingEdge(dut.clk)
+        check = bench.lookup([record])
+        await wait_answers(bench, check)
+        assert result(bench, check[0])["version"] == 1, f"offset {offset}: copy left in the set"
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def fill_table_full(dut):
+    """More distinct misses than fill entries hold the tracker back, then all return."""
+    bench = await setup(dut, 7)
+    keys = []
+    for index in range(24):
+        keys += bench.lookup([4000 + 2 * index, 4001 + 2 * index])
+    await wait_answers(bench, keys, limit=8000)
+    assert len(bench.requests) == 48
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random lookups, updates and error responses over sets that overflow their ways."""
+    bench = await setup(dut, 8, cycles=80000)
+    random = bench.rnd
+    records = [set_index + cache_bench.CACHE_SETS * k + 128 for set_index in (0, 1, 2, 3) for k in range(6)]
+    for _ in range(1500):
+        choice = random.random()
+        if choice < 0.03:
+            bench.update(random.choice(records))
+        elif choice < 0.05:
+            bench.dram.fail_next[random.choice(records)] += 1
+        elif choice < 0.45:
+            bench.lookup(random.sample(records, 2))
+        else:
+            bench.lookup([random.choice(records)])
+        await ClockCycles(dut.clk, random.choice((0, 0, 1, 2, 5)) + 1)
+        while len(bench.lookups) > 4:
+            await RisingEdge(dut.clk)
+    await drain(bench, limit=8000)
+    finish(bench)
+    hits = sum(1 for r in bench.responses if r["latency"] == HIT_LATENCY)
+    dut._log.info("random traffic: %d answers, %d hits, %d DRAM reads, %d invalidations",
+                  len(bench.responses), hits, len(bench.requests), bench.counts["invalidations"])
+    assert hits > 100 and len(bench.requests) > 50
+
+
+@cocotb.test()
+async def random_interleaved(dut):
+    """Random traffic with R beats of different fills interleaved and gaps in rvalid."""
+    bench = await setup(dut, 10, cycles=80000)
+    bench.interleave = True
+    bench.arready_rate = 0.5
+    bench.dram.latency = (20, 400)
+    random = bench.rnd
+    # The layout build has four fills, so it gets fewer misses to serve
+    small_table = cache_bench.FILLS < 16
+    records = [random.getrandbits(16) for _ in range(40 if small_table else 400)]
+    for _ in range(400 if small_table else 1200):
+        choice = random.random()
+        if choice < 0.03:
+            bench.update(random.choice(records))
+        elif choice < 0.06:
+            bench.dram.fail_next[random.choice(records)] += 1
+        elif choice < 0.5:
+            bench.lookup(random.sample(records, 2))
+        else:
+            bench.lookup([random.choice(records)])
+        await ClockCycles(dut.clk, random.choice((0, 1, 3)) + 1)
+        while len(bench.lookups) > 4:
+            await RisingEdge(dut.clk)
+    await drain(bench, limit=8000)
+    finish(bench)
+    interleaved = bench.counts["interleaved"]
+    dut._log.info("interleaved traffic: %d answers, %d DRAM reads, %d interleaved beats",
+                  len(bench.responses), len(bench.requests), interleaved)
+    assert interleaved > (10 if small_table else 50)

@@ -1,0 +1,81 @@
+# ============================================================================
+# Makefile : Murphi models of the update protocol and the cache pipeline
+# ============================================================================
+# The models run outside CI. Each switch target flips one design decision
+# and must end in a counterexample.
+
+BUILD   := ../build/model
+RUMUR   := rumur
+CC      := cc
+CFLAGS  := -O2 -mcx16
+LDLIBS  := -lpthread
+TIMEOUT := 300
+
+MODELS   := update_protocol cache_pipeline cache_pipeline_ways2
+SWITCHES := no_invalidate install_stale merge_completed skip_present stale_at_s0
+
+.PHONY: all switches clean
+all: $(addprefix $(BUILD)/,$(addsuffix .log,$(MODELS)))
+switches: $(addprefix $(BUILD)/switch_,$(addsuffix .log,$(SWITCHES)))
+
+# ----------------------------------------------------------------------------
+# Model variants
+# ----------------------------------------------------------------------------
+$(BUILD)/update_protocol.m: update_protocol.m
+	@mkdir -p $(BUILD)
+	cp $< $@
+
+$(BUILD)/cache_pipeline.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	cp $< $@
+
+$(BUILD)/cache_pipeline_ways2.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed 's/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
+
+$(BUILD)/switch_no_invalidate.m: update_protocol.m
+	@mkdir -p $(BUILD)
+	sed 's/^  INVALIDATE    : true;/  INVALIDATE    : false;/' $< > $@
+
+$(BUILD)/switch_install_stale.m: update_protocol.m
+	@mkdir -p $(BUILD)
+	sed 's/^  INSTALL_STALE : false;/  INSTALL_STALE : true;/' $< > $@
+
+$(BUILD)/switch_merge_completed.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed 's/^  MERGE_COMPLETED : false;/  MERGE_COMPLETED : true;/' $< > $@
+
+$(BUILD)/switch_skip_present.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed 's/^  SKIP_PRESENT    : false;/  SKIP_PRESENT    : true;/; s/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
+
+$(BUILD)/switch_stale_at_s0.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed 's/^  STALE_AT_S0     : false;/  STALE_AT_S0     : true;/' $< > $@
+
+# ----------------------------------------------------------------------------
+# Generate, compile, run
+# ----------------------------------------------------------------------------
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) --output $@ $<
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
+
+# A model passes when it finds no error within the time limit
+$(BUILD)/%.log: $(BUILD)/%.bin
+	@echo "== $*"
+	@start=$$(date +%s); \
+	  timeout $(TIMEOUT) ./$< > $@.run 2>&1; status=$$?; \
+	  grep -v "states explored\|liveness constraints proved" $@.run > $@; rm -f $@.run; \
+	  echo "run time $$(( $$(date +%s) - start )) s" >> $@; \
+	  grep "states, " $@; tail -n 1 $@; \
+	  case "$*" in \
+	    switch_*) grep -q "error(s) found\|violated" $@ \
+	                || { echo "$*: no counterexample"; exit 1; } ;; \
+	    *) [ $$status -eq 0 ] && grep -q "No error found" $@ \
+	         || { echo "$*: failed, see $@"; exit 1; } ;; \
+	  esac
+
+clean:
+	rm -rf $(BUILD)
