@@ -138,8 +138,9 @@ beats with ``HISTORY_BEAT_LATENCY``, and counts written payload beats from
 Rate match
 ----------
 
-Ingress withholds ``s_axis_tready`` for ``HEADER_BEATS`` cycles after
-accepting a packet's last beat, and for one more cycle for every
+Ingress withholds ``s_axis_tready`` for ``PACKET_WITHHOLD`` cycles
+(``HEADER_BEATS`` plus one, so that the output has slack to drain a backlog)
+after accepting a packet's last beat, and for one more cycle for every
 ``release_ingress_report_beat`` pulse, which release sends for each report
 beat beyond the header beats.
 
@@ -180,3 +181,75 @@ Filter ``f``, segment ``j``         ``u_bloom.g_filter[f].g_segment[j].u_shadow`
 Bucket table                        ``u_tracker.u_bucket_table``, one
                                     ``bucket_row_t`` per word, row index as address
 =================================== ==================================================
+
+Pipeline Stages
+===============
+
+Each unit is a fixed pipeline unless it says otherwise. The table gives the
+stages of every unit, one cycle each, and its latency in cycles.
+
+============ ======= ==========================================================
+Unit         Latency Stages
+============ ======= ==========================================================
+Ingress      4       S0 ready and allocation of tag, lines and offset. S1 byte
+                     count, faults, length, context control read. S2
+                     forwarding, sequence compare, carried count, tail read.
+                     S3 tail select and shift. S4 outputs and context write
+Window       1       History select, fold and window validity
+Hash         2       S1 per-class increments of per-distance products. S2
+                     prefix XOR across classes
+Bloom array  4       S1 map decode and address crossbar. S2 RAM read. S3 bit
+                     select. S4 AND of eight segments, class select, validity
+Collector    5       C0 FIFO write or drop. C1 head beat read. C2 next hit and
+                     reorder slot. C3 class window gather. C4 bucket hash. C5
+                     output with skid
+Tracker      3       T0 accept and bucket read. T1 sixteen fingerprint
+                     compares. T2 resolve, allocate, queue lookups. Results
+                     reach the reorder write 3 cycles after the comparator
+Comparator   5       Window request. S1 parse and masks. S2 offset and depth.
+                     S3 byte compares and generation halves. S4 combine
+History      3, 1, 2 Window read, packet-table read, beat read
+Release      8 to 9  Reorder read-ahead, retire, drain, report slot, header,
+                     output FIFO, beat sent (large and small builds)
+============ ======= ==========================================================
+
+Budgets
+=======
+
+The table gives the sizing arithmetic for the large build. The small build
+has a quarter of the probes and copies and the same filters.
+
+=========================== ==================================================
+Budget                      Arithmetic
+=========================== ==================================================
+Filter reads                256 class probes a beat, each reading one word of
+                            every segment. 16 copies x 2 ports = 32 reads per
+                            segment and cycle, one per beat position
+False candidates            (1 - e^(-8 x 2,048 / 32,768))^8 = 5.74e-4 per probe,
+                            0.15 per beat at 2,048 keys per class. The
+                            line-rate mix (16 keys of 2 bytes, 256 of 3 bytes,
+                            2,685 in each longer class) gives 2.86e-3 per probe
+                            in the six long classes, 0.55 per beat
+True short-key hits         32 x 16 / 2^16 = 0.008 per beat in class 2 and
+                            32 x 256 / 2^24 = 0.0005 in class 3
+Records read per candidate  About 4 occupied slots x 2^-10 = 0.004 for a false
+                            candidate, under 0.01 per beat
+Long-signature mix          12,000 signatures over the five classes of 5 bytes
+                            or more give 2,400 keys each, 1.5e-3 per probe,
+                            0.24 candidates per beat
+Output overhead             One header beat per packet, 1 in 146 beats at the
+                            mean packet of 4,640 bytes, paid by the rate match
+History buffer              Largest packet (288 beats) plus 400 cycles of
+                            verification delay is about 700 of 2,048 beats;
+                            small build 1,552 of 4,096
+Reorder buffer              0.55 candidates per beat x 400 cycles = 220 of 512
+Fills in flight             32 (16 in the small build), so 32 / 250 = 0.13
+                            misses per cycle at 250 cycles of DRAM latency
+Latency                     Pipeline sum: ingress 4, window 1, hash 2, Bloom
+                            array 4, collector 5, tracker 3, release 8, about
+                            27 cycles for a packet's last beat with no
+                            candidate, leaving the rest of 48 for candidates
+                            queued in the last beats
+Adversarial rate            One candidate a cycle through the collector and
+                            tracker, two record lanes per candidate
+=========================== ==================================================

@@ -114,8 +114,9 @@ Beat rules
 Every beat but the last must have all ``tkeep`` bits set. The last beat must
 have ``tkeep`` set from bit 0 upward with no hole, and may have none set. The
 bytes taken from a packet, in order, are its payload. The table gives what
-each fault does. Every fault is counted in PROTOCOL_FAULTS once per beat and
-raises the PROTOCOL_FAULT interrupt cause. A fault never stalls the input and
+each fault does. Every fault is counted in PROTOCOL_FAULTS once per beat
+(a flow out of range on the packet's first beat only) and raises the
+PROTOCOL_FAULT interrupt cause. A fault never stalls the input and
 never changes how other packets are scanned.
 
 ============================================ ===============================================
@@ -227,9 +228,12 @@ Signatures and classes
 ----------------------
 
 A signature of length ``l`` is placed in one suffix class whose length ``L``
-is at most ``l``. Software chooses the class (the least loaded one suits
-line rate). The class key is the case-folded last ``L`` bytes of the
-signature. Folding maps bytes 0x41 to 0x5A onto 0x61 to 0x7A and leaves every
+is at most ``l``. Software chooses the class. A key of ``L`` bytes occurs in
+random payload at about ``256^-L`` per position, and every such occurrence
+reads a record, so line rate needs the classes of 2, 3 and 4 bytes to hold
+only signatures shorter than 5 bytes, and the other signatures to go to the
+least loaded class of 5 bytes or more that fits them. The class key is the
+case-folded last ``L`` bytes of the signature. Folding maps bytes 0x41 to 0x5A onto 0x61 to 0x7A and leaves every
 other byte alone.
 
 Match rule
@@ -448,8 +452,12 @@ Failures
 A failing descriptor stops the engine before any of its effects, leaves
 RING_CONSUMER at it, sets STATUS.ERROR, counts in DESCRIPTORS_FAILED and
 raises the DESCRIPTOR_FAILED cause. Writing CTRL.ENGINE_RESTART clears the
-error and fetches the descriptor at RING_CONSUMER again. The table lists the
-error codes.
+error and fetches the descriptor at RING_CONSUMER again. When a descriptor
+has several faults, the code reported is the first of RING_READ, OPCODE,
+GENERATION, CLASS, REBUILD, HEAD, FULL and NOT_FOUND. CLASS is checked for
+ADD, UNLINK, REBUILD, INSERT and SWAP. Row and expected-head numbers are not
+checked, so software must keep them below the build's extension rows. The
+table lists the error codes.
 
 ====== ============== ==========================================================
 Code   Name           Cause
@@ -530,7 +538,8 @@ Offset  Name             Access Reset        Fields
 ======= ================ ====== ============ ========================================
 
 FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
-low word first.
+low word first: reading CUR_GEN_LO or OLDEST_GEN_LO holds the high word for
+the next read of the pair's high word.
 
 Counters
 --------
@@ -655,5 +664,6 @@ ADD cost                            32 engine cycles at most once the
 =================================== ============================================
 
 The input withholds ``s_axis_tready`` for one cycle per report header beat
-when it accepts a packet's last beat, and one more cycle for every further
-report beat sent, so the output keeps up with the input.
+plus one when it accepts a packet's last beat, and one more cycle for every
+further report beat sent, so the output keeps up with the input and drains a
+backlog.

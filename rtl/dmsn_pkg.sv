@@ -171,6 +171,11 @@ package dmsn_pkg;
   localparam int REPORT_ENTRY_BYTES = 4;
   localparam int HEADER_BEATS = (REPORT_HEADER_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
 
+  // One input cycle beyond the header beats is withheld per packet, so the
+  // output runs a little faster than the input and a backlog left by a slow
+  // report drains instead of persisting.
+  localparam int PACKET_WITHHOLD = HEADER_BEATS + 1;
+
   // AXI
   localparam int AXI_ADDR_BITS = 64;
   localparam int AXI_DATA_BITS = 256;

@@ -202,7 +202,7 @@ module dmsn_ingress
       // Rate match: one withheld cycle per report beat
       if ((debt_q != '0) || (accept && s_axis_tlast) || release_ingress_report_beat) begin
         debt_q <= debt_q - DEBT_BITS'(debt_q != '0)
-                + ((accept && s_axis_tlast) ? DEBT_BITS'(HEADER_BEATS) : '0)
+                + ((accept && s_axis_tlast) ? DEBT_BITS'(PACKET_WITHHOLD) : '0)
                 + DEBT_BITS'(release_ingress_report_beat);
       end
     end

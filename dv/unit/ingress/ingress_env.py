@@ -204,7 +204,7 @@ class IngressEnv:
             self.tb_free_lines += lines_free if lines_valid else 0
             self.tb_debt = max(0, self.tb_debt - 1) + report_beat
             if accept and beat.last:
-                self.tb_debt += build.header_beats
+                self.tb_debt += build.header_beats + 1
 
     # ------------------------------------------------------------ acceptance
 
