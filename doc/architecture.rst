@@ -87,8 +87,10 @@ Collector and tracker
 ---------------------
 
 The collector sends one ``candidate_t`` per cycle on a valid/ready channel in
-position order, and class order within a position, and after a packet's last
-candidate one item with ``mark`` set. Each item takes the next reorder slot
+position order, and class order within a position. Exactly one item of every
+packet has ``last`` set. When the packet's last beat has hits this is its
+final candidate, and otherwise a bare end mark (``mark`` and ``last`` set)
+follows the packet's candidates. Each item takes the next reorder slot
 in order; the collector holds ``REORDER_ENTRIES`` credits and release returns
 one per retired slot (``release_collector_free``).
 
@@ -113,7 +115,9 @@ Reorder writes and drain
 
 The tracker writes each slot's result once (``tracker_release_write``, no
 backpressure), including marks and candidates resolved without an entry. A
-result carries the match count and the first two signature IDs. When the
+result carries the match count, the first two signature IDs and the item's
+``mark`` and ``last`` flags. Release closes a packet's report when it retires
+the slot with ``last`` set, after adding that slot's own matches. When the
 count exceeds two, the tracker keeps the entry and its match store until
 release has read the remaining IDs in pairs (``release_tracker_drain_*``,
 answer ``TRACKER_DRAIN_LATENCY`` cycles later) and frees it
@@ -253,3 +257,25 @@ Latency                     Pipeline sum: ingress 4, window 1, hash 2, Bloom
 Adversarial rate            One candidate a cycle through the collector and
                             tracker, two record lanes per candidate
 =========================== ==================================================
+
+Target Workloads
+================
+
+The design targets are measured on the workloads below. Payload is random
+and every packet is a stream segment of one of 64 flows.
+
+================ =============================================================
+Workload         Definition
+================ =============================================================
+Line rate        16,384 signatures: 16 in class 2, 256 in class 3 and the rest
+                 spread evenly over the six longer classes. Packets of 64 to
+                 9,216 bytes, DRAM at 250 cycles, 20,000 cycles measured
+Long signatures  12,000 of the 16,384 signatures are 16 bytes or longer and go
+                 to the least loaded class of 5 bytes or more
+Accuracy         2,048 random keys in every class
+Latency          One-beat packets back to back, every fourth packet longer and
+                 holding true matches, output always ready. The miss variant
+                 keeps misses within the fills in flight per DRAM latency
+Adversarial      Payload of "a" with case-sensitive "aa" and case-insensitive
+                 "AA", so every position is a true match of two records
+================ =============================================================

@@ -54,13 +54,13 @@ rst_n                   in     1         Asynchronous active-low reset
 s_axis_tdata            in     8B        Payload in
 s_axis_tkeep            in     B         Byte enables
 s_axis_tlast            in     1         Last beat of a packet
-s_axis_tuser            in     66        Input sideband (section 4.1)
+s_axis_tuser            in     66        Input sideband (section 3.1)
 s_axis_tvalid           in     1
 s_axis_tready           out    1
 m_axis_tdata            out    8B        Payload then report out
 m_axis_tkeep            out    B
 m_axis_tlast            out    1         Last beat of the report
-m_axis_tuser            out    67        Output sideband (section 5.1)
+m_axis_tuser            out    67        Output sideband (section 4.1)
 m_axis_tvalid           out    1
 m_axis_tready           in     1
 m_axi_arid              out    6
@@ -252,7 +252,7 @@ its start and ``k`` the packet's carried bytes.
 4. Bit ``group`` of P's rule-group mask is set.
 5. ``add_gen <= g < delete_gen`` on 64 bits, where ``g`` is P's generation.
 6. R is linked in its bucket's chain within the first CHAIN_LIMIT extension
-   rows (section 7.3).
+   rows (section 7.2).
 
 A record reports at most one match per end offset. A malformed record
 contributes no match and sets the packet's scan-error flag when it is read.
@@ -264,7 +264,7 @@ are never compared.
 The filter stage and the bucket table only decide which records are read.
 The flag is raised only for records and chains that a candidate reaches, and a
 candidate is raised for window ``(e, L)`` when all eight filter bits of the
-window's key are set in the class's filter (section 6.2). A window reaching
+window's key are set in the class's filter (section 6.3). A window reaching
 before the carried bytes never raises a candidate.
 
 Hashes
@@ -515,7 +515,7 @@ Offset  Name             Access Reset        Fields
 0x00C   STATUS           RO     0            0 INIT_DONE, 3:2 engine state
                                              (0 idle, 1 running, 2 waiting,
                                              3 stopped), 7:4 ERROR
-0x010   INT_STATUS       W1C    0            One bit per cause (section 9.3)
+0x010   INT_STATUS       W1C    0            One bit per cause (section 10.3)
 0x014   INT_ENABLE       RW     0            One bit per cause
 0x018   TABLE_BASE_LO    RW     0            Record table address, low word
 0x01C   TABLE_BASE_HI    RW     0
@@ -552,7 +552,7 @@ consistent. The table lists them.
 n    Counter                Counts
 ==== ====================== ===================================================
 0    PACKETS_IN             Packets accepted
-1    BYTES_IN               Payload bytes taken
+1    BYTES_IN               Payload bytes taken, up to an oversize cut
 2    PACKETS_OUT            Reports sent
 3    BYTES_OUT              Payload bytes sent
 4    CANDIDATES             Filter hits passed to verification
@@ -600,9 +600,10 @@ accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_arready`` and ``m_axi_arvalid`` are low and ``m_axis_tvalid`` is low.
 The DRAM slave must be reset with the block, as AXI requires.
 
-After reset an initialization sweep clears the filters, the bucket table, the
-flow contexts and the cache. The register port accepts accesses from the
-first cycle after reset, and register writes made during the sweep are stored
+Inside the block the reset ends three rising clock edges after ``rst_n``
+rises, and every port is idle until then. After reset an initialization
+sweep clears the filters, the bucket table, the flow contexts and the cache.
+The register port accepts accesses from the first cycle after the reset ends, and register writes made during the sweep are stored
 and take effect when it ends. ``s_axis_tready`` stays low and the command
 engine stays idle until STATUS.INIT_DONE is set, at most 6,000 cycles after
 reset.
@@ -654,7 +655,10 @@ Figure                              Value
 =================================== ============================================
 Latency, every record read hits     48 cycles at most
 the cache
-Latency, otherwise                  48 cycles plus two DRAM latencies at most
+Latency, otherwise                  48 cycles plus two DRAM latencies at most,
+                                    while record misses stay within the fills
+                                    in flight (32 large, 16 small) per DRAM
+                                    latency
 Input acceptance at line rate       98% of beats or more (workload in the
                                     architecture document)
 Candidates retired                  At least one per cycle when records hit the

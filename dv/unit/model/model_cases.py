@@ -164,8 +164,10 @@ def case_beat_faults():
     beats[1].keep = 0x7F
     beats[2].keep = 0x0B
     beats[2].seq = 4
-    payload, low, high = model.take(beats)
-    assert payload == b"abcdefgh" + b"ab" and low == high == 2
+    payload, faults = model.take(beats)
+    assert payload == b"abcdefgh" + b"ab" and faults == 2
+    beats = beats_of(b"abcdefgh" * 2, flow=5000, stream=True)
+    assert model.take(beats)[1] == 1
 
 
 def case_oversize():

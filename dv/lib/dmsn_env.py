@@ -1,0 +1,596 @@
+# ============================================================================
+# dmsn_env.py : top-level testbench environment for the scanner
+# ============================================================================
+
+import collections
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+from scapy.layers.inet import IP, TCP
+from scapy.packet import Raw
+
+from dmsn_dram import DmsnDram
+from dmsn_model import Beat, Model, check_report, parse_report
+from dmsn_tables import BUILDS, DramImage, Table, add_descriptor
+
+CLOCK_NS = 2.5
+INIT_CYCLES = 6000
+
+# Register offsets
+ID = 0x000
+BUILD = 0x004
+CTRL = 0x008
+STATUS = 0x00C
+INT_STATUS = 0x010
+INT_ENABLE = 0x014
+TABLE_BASE_LO = 0x018
+TABLE_BASE_HI = 0x01C
+RING_BASE_LO = 0x020
+RING_BASE_HI = 0x024
+RING_SIZE = 0x028
+RING_PRODUCER = 0x02C
+RING_CONSUMER = 0x030
+CHAIN_LIMIT = 0x034
+CUR_GEN_LO = 0x040
+CUR_GEN_HI = 0x044
+OLDEST_GEN_LO = 0x048
+FILTER_MAP = 0x050
+SNAPSHOT = 0x054
+COUNTER_BASE = 0x100
+
+CTRL_SCAN = 0x1
+CTRL_FIRST_MATCH = 0x2
+CTRL_ENGINE = 0x4
+CTRL_RESTART = 0x8
+
+COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", "BUCKET_HITS",
+            "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS", "DRAM_ERRORS",
+            "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS", "OVERSIZE_PACKETS",
+            "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS")
+
+TABLE_BASE = 0x1000_0000
+RING_BASE = 0x2000_0000
+
+
+def build_of(dut):
+    name = os.environ.get("DMSN_BUILD")
+    if name is None:
+        name = "large" if "large" in dut._name else "small"
+    return BUILDS[name]
+
+
+# ============================================================================
+# Traffic
+# ============================================================================
+
+class Traffic:
+    """TCP segment streams per flow, cut into input beats."""
+
+    def __init__(self, build, seed=0):
+        self.build = build
+        self.random = random.Random(seed)
+        self.next_seq = {}
+
+    def segment(self, flow, payload, seq=None, stream=True, groups=0xFFFF):
+        if seq is None:
+            seq = self.next_seq.setdefault(flow, self.random.getrandbits(32))
+        packet = IP(src="10.0.0.1", dst="10.0.0.2") / TCP(
+            sport=1024 + flow % 60000, dport=80, seq=seq, flags="PA") / Raw(load=payload)
+        data = bytes(packet[TCP].payload)
+        seq = int(packet[TCP].seq)
+        self.next_seq[flow] = (seq + len(data)) & 0xFFFFFFFF
+        return self.beats(data, flow, seq, stream, groups)
+
+    def beats(self, data, flow=0, seq=0, stream=False, groups=0xFFFF):
+        width = self.build.beat_bytes
+        beats = []
+        for start in range(0, max(len(data), 1), width):
+            chunk = data[start:start + width]
+            beats.append(Beat(chunk.ljust(width, b"\0"), (1 << len(chunk)) - 1,
+                              start + width >= len(data), flow, seq, stream, groups))
+        return beats
+
+
+# ============================================================================
+# Environment
+# ============================================================================
+
+class Slot:
+    def __init__(self, number):
+        self.number = number
+        self.expected = None
+        self.first_cycle = None
+        self.last_cycle = None
+
+
+class Env:
+    def __init__(self, dut, seed=1, latency=(100, 400), input_pause=0.0, output_pause=0.3,
+                 build=None):
+        self.dut = dut
+        self.build = build or build_of(dut)
+        self.random = random.Random(seed)
+        self.image = DramImage()
+        self.table = Table(self.build, self.image, TABLE_BASE)
+        self.model = Model(self.build, self.table)
+        self.traffic = Traffic(self.build, seed + 1)
+        self.input_pause = input_pause
+        self.output_pause = output_pause
+        self.generations = (0,)
+        self.first_match = False
+        self.check_reports = True
+        self.errors = []
+        self.cycle = 0
+        self.ring_size = 8
+        self.ring_producer = 0
+
+        self.queue = collections.deque()
+        self.current = None
+        self.beat_index = 0
+        self.in_valid = False
+        self.out_ready = False
+        self.slots = collections.deque()
+        self.open_slot = None
+        self.done = []
+        self.output_beats = []
+        self.packets_sent = 0
+        self.packets_checked = 0
+        self.valid_cycles = 0
+        self.accepted_cycles = 0
+        self.saturate = False
+
+        self.zero_inputs()
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.dram = DmsnDram(dut, self.image, dut.clk, dut.rst_n, latency, seed + 2)
+        # The register master has no reset input, so that a test can drive the
+        # port by hand around a reset without the master clearing it.
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
+        self.axil.write_if.log.setLevel(logging.WARNING)
+        self.axil.read_if.log.setLevel(logging.WARNING)
+        cocotb.start_soon(self._run())
+
+    def zero_inputs(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.s_axis_tkeep.value = 0
+        dut.s_axis_tlast.value = 0
+        dut.s_axis_tuser.value = 0
+        dut.m_axis_tready.value = 0
+        # Every valid into the block starts low, because the simulator starts
+        # from random values and a channel model only lowers valid after a
+        # handshake or once it runs.
+        for name in ("m_axi_arready", "m_axi_rvalid", "s_axil_awvalid", "s_axil_wvalid",
+                     "s_axil_bready", "s_axil_arvalid", "s_axil_rready"):
+            getattr(dut, name).value = 0
+
+    def fail(self, message):
+        self.errors.append(message)
+        if len(self.errors) <= 20:
+            self.dut._log.error(message)
+
+    # ---------------------------------------------------------------- reset
+
+    async def reset(self, cycles=8, wait_init=True):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.flush()
+        self.dut.rst_n.value = 1
+        if wait_init:
+            await self.wait_init()
+
+    def flush(self):
+        """Drop everything in flight, as a reset does."""
+        self.current = None
+        self.in_valid = False
+        self.dut.s_axis_tvalid.value = 0
+        self.slots.clear()
+        self.open_slot = None
+        self.output_beats = []
+        self.model.reset()
+        self.ring_producer = 0
+        self.done = []
+        self.packets_sent = 0
+        self.packets_checked = 0
+        self.valid_cycles = 0
+        self.accepted_cycles = 0
+
+    async def wait_init(self, limit=INIT_CYCLES + 100):
+        start = self.cycle
+        while True:
+            status = await self.read(STATUS)
+            if status & 1:
+                return self.cycle - start
+            if self.cycle - start > limit:
+                raise AssertionError(f"STATUS.INIT_DONE not set after {limit} cycles")
+            await ClockCycles(self.dut.clk, 50)
+
+    # ---------------------------------------------------------------- registers
+
+    async def write(self, address, value):
+        response = await self.axil.write(address, int(value).to_bytes(4, "little"))
+        if int(response.resp) != 0:
+            raise AssertionError(f"register write 0x{address:03x} answered {response.resp}")
+
+    async def read(self, address, allow_error=False):
+        response = await self.axil.read(address, 4)
+        if int(response.resp) != 0 and not allow_error:
+            raise AssertionError(f"register read 0x{address:03x} answered {response.resp}")
+        return int.from_bytes(response.data, "little")
+
+    async def write64(self, address, value):
+        await self.write(address, value & 0xFFFFFFFF)
+        await self.write(address + 4, value >> 32)
+
+    async def read64(self, address):
+        low = await self.read(address)
+        return low | (await self.read(address + 4) << 32)
+
+    async def counters(self, names=COUNTERS):
+        await self.write(SNAPSHOT, 1)
+        self.snapshot_cycle = self.cycle
+        values = {}
+        for name in names:
+            values[name] = await self.read64(COUNTER_BASE + 8 * COUNTERS.index(name))
+        return values
+
+    async def configure(self, chain_limit=4, first_match=False):
+        identity = await self.read(ID)
+        build = await self.read(BUILD)
+        if identity != 0x444D534E or build & 0xFF != self.build.beat_bytes or (
+                (build >> 8) & 0xF) != self.build.classes:
+            raise AssertionError(f"ID 0x{identity:08x} BUILD 0x{build:08x} for the "
+                                 f"{self.build.name} build")
+        await self.write64(TABLE_BASE_LO, TABLE_BASE)
+        await self.write64(RING_BASE_LO, RING_BASE)
+        await self.write(RING_SIZE, self.ring_size)
+        await self.set_chain_limit(chain_limit)
+        await self.set_ctrl(first_match=first_match)
+
+    async def set_ctrl(self, first_match=False, engine=True, scan=True):
+        value = (CTRL_SCAN if scan else 0) | (CTRL_FIRST_MATCH if first_match else 0)
+        value |= CTRL_ENGINE if engine else 0
+        await self.write(CTRL, value)
+        self.first_match = first_match
+
+    async def set_chain_limit(self, limit):
+        await self.write(CHAIN_LIMIT, limit)
+        self.model.chain_limit = limit
+
+    # ---------------------------------------------------------------- backdoor
+
+    def bloom(self):
+        return self.dut.u_top.u_bloom
+
+    def filter_rams(self, physical, segment):
+        node = self.bloom().g_filter[physical].g_segment[segment]
+        rams = [node.u_shadow]
+        for copy in range(self.build.copies):
+            outer = node.g_copy[copy].u_copy
+            rams += [outer.g_copy[port].u_copy for port in range(2)]
+        return rams
+
+    # Writes are applied in small batches, because the simulator takes far
+    # longer to apply one batch of a hundred thousand deposits than many small ones.
+    async def load_filters(self, physicals=None):
+        physicals = sorted(self.table.dirty_filters) if physicals is None else physicals
+        for physical in physicals:
+            for segment in range(8):
+                words = self.table.filter_words(physical, segment)
+                for ram in self.filter_rams(physical, segment):
+                    memory = ram.g_flops.memory
+                    for index, word in enumerate(words):
+                        memory[index].value = word
+                await Timer(1, "ps")
+        self.table.dirty_filters.clear()
+
+    async def load_buckets(self):
+        memory = self.dut.u_top.u_tracker.u_bucket_table.g_flops.memory
+        for count, row in enumerate(sorted(self.table.dirty_rows)):
+            memory[row].value = self.table.rows[row].pack(self.build)
+            if count % 512 == 511:
+                await Timer(1, "ps")
+        await Timer(1, "ps")
+        self.table.dirty_rows.clear()
+
+    def linked_rows(self):
+        """Home rows in use and the extension rows on their chains."""
+        rows = []
+        for bucket in range(self.build.buckets):
+            row = bucket
+            while row is not None:
+                if any(self.table.rows[row].slots) or self.table.rows[row].next is not None:
+                    rows.append(row)
+                row = self.table.rows[row].next
+        return rows
+
+    def compare_tables(self, filters=True):
+        """Read the bucket rows and filter shadows back and compare with the host view."""
+        memory = self.dut.u_top.u_tracker.u_bucket_table.g_flops.memory
+        rows = self.linked_rows()
+        self.dut._log.info(f"comparing {len(rows)} bucket rows"
+                           f"{' and every filter' if filters else ''}")
+        for row in rows:
+            want = self.table.rows[row].pack(self.build)
+            seen = int(memory[row].value)
+            if seen != want:
+                self.fail(f"bucket row {row}: 0x{seen:x} expected 0x{want:x}")
+        if filters:
+            for physical in range(self.build.filters):
+                for segment in range(8):
+                    shadow = self.filter_rams(physical, segment)[0].g_flops.memory
+                    words = self.table.filter_words(physical, segment)
+                    seen = [int(shadow[index].value) for index in range(len(words))]
+                    if seen != words:
+                        self.fail(f"filter {physical} segment {segment} differs")
+        self.check()
+
+    async def backdoor(self):
+        await self.load_filters()
+        await self.load_buckets()
+
+    # ---------------------------------------------------------------- ring
+
+    def ring_address(self, index):
+        return RING_BASE + 64 * (index & ((1 << self.ring_size) - 1))
+
+    async def post(self, descriptors, wait=True, limit=200000):
+        for image in descriptors:
+            self.image.write(self.ring_address(self.ring_producer), image)
+            self.ring_producer = (self.ring_producer + 1) & 0xFFFF
+        await self.write(RING_PRODUCER, self.ring_producer)
+        if wait:
+            await self.wait_ring(limit)
+
+    async def wait_ring(self, limit=200000):
+        start = self.cycle
+        while True:
+            consumer = await self.read(RING_CONSUMER)
+            if consumer == self.ring_producer:
+                return
+            status = await self.read(STATUS)
+            if (status >> 4) & 0xF:
+                raise AssertionError(f"command engine error {(status >> 4) & 0xF} "
+                                     f"at descriptor {consumer}")
+            if self.cycle - start > limit:
+                raise AssertionError(f"ring stuck at {consumer} of {self.ring_producer}")
+            await ClockCycles(self.dut.clk, 20)
+
+    async def add_through_ring(self, signatures, generation, batch=64):
+        """ADD every signature, committing the last one in each batch."""
+        images = []
+        for index, signature in enumerate(signatures):
+            signature.add_gen = generation
+            row, new_row, head = self.table.add(signature)
+            commit = generation if index == len(signatures) - 1 else None
+            images.append(add_descriptor(self.table, signature, row, new_row, head, commit))
+        for start in range(0, len(images), batch):
+            await self.post(images[start:start + batch], wait=False)
+            await self.wait_ring()
+        self.table.dirty_rows.clear()
+        self.table.dirty_filters.clear()
+
+    # ---------------------------------------------------------------- traffic
+
+    def send(self, beats):
+        self.queue.append(beats)
+
+    def send_segment(self, flow, payload, **fields):
+        self.send(self.traffic.segment(flow, payload, **fields))
+
+    async def drain(self, limit=200000):
+        start = self.cycle
+        while self.queue or self.current is not None or self.slots:
+            if self.cycle - start > limit:
+                raise AssertionError(f"drain: {len(self.slots)} packets still owed after "
+                                     f"{limit} cycles")
+            await ClockCycles(self.dut.clk, 16)
+        await ClockCycles(self.dut.clk, 4)
+
+    def check(self):
+        for violation in self.dram.violations[:5]:
+            self.fail(f"AXI read request {violation}")
+        self.dram.violations = []
+        if self.errors:
+            raise AssertionError(f"{len(self.errors)} mismatches, first: {self.errors[0]}")
+
+    # ---------------------------------------------------------------- cycle loop
+
+    async def _run(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                continue
+
+            # Input handshake
+            if self.in_valid:
+                self.valid_cycles += 1
+                if int(dut.s_axis_tready.value):
+                    self.accepted_cycles += 1
+                    self.input_accepted()
+
+            # Output handshake
+            if self.out_ready and int(dut.m_axis_tvalid.value):
+                self.output_beat(int(dut.m_axis_tdata.value), int(dut.m_axis_tkeep.value),
+                                 int(dut.m_axis_tlast.value), int(dut.m_axis_tuser.value))
+
+            # Next input beat
+            if not self.in_valid:
+                if self.saturate or self.random.random() >= self.input_pause:
+                    self.present()
+                if not self.in_valid:
+                    dut.s_axis_tvalid.value = 0
+
+            ready = self.random.random() >= self.output_pause
+            if ready != self.out_ready:
+                dut.m_axis_tready.value = int(ready)
+                self.out_ready = ready
+
+    def present(self):
+        """Drive the next queued beat, if any."""
+        if self.current is None and self.queue:
+            self.current = self.queue.popleft()
+            self.beat_index = 0
+        if self.current is None:
+            return
+        dut = self.dut
+        beat = self.current[self.beat_index]
+        dut.s_axis_tdata.value = int.from_bytes(beat.data, "little")
+        dut.s_axis_tkeep.value = beat.keep & ((1 << self.build.beat_bytes) - 1)
+        dut.s_axis_tlast.value = int(beat.last)
+        dut.s_axis_tuser.value = beat.user()
+        dut.s_axis_tvalid.value = 1
+        self.in_valid = True
+
+    def input_accepted(self):
+        beat = self.current[self.beat_index]
+        if self.beat_index == 0:
+            slot = Slot(self.packets_sent)
+            slot.first_cycle = self.cycle
+            slot.generations = self.generations
+            slot.first_match = self.first_match
+            self.packets_sent += 1
+            self.slots.append(slot)
+            self.open_slot = slot
+        self.beat_index += 1
+        self.in_valid = False
+        if beat.last:
+            slot = self.open_slot
+            slot.last_cycle = self.cycle
+            slot.expected = self.model.accept(self.current, slot.generations, slot.first_match)
+            self.current = None
+            self.open_slot = None
+
+    def output_beat(self, data, keep, last, user):
+        self.output_beats.append((data, keep, last, user, self.cycle))
+        if last:
+            beats = self.output_beats
+            self.output_beats = []
+            if not self.slots:
+                self.fail(f"cycle {self.cycle}: report with no packet owed")
+                return
+            slot = self.slots.popleft()
+            slot.report_cycle = self.cycle
+            if slot.expected is None:
+                self.fail(f"packet {slot.number}: report before its last beat was accepted")
+                return
+            self.check_packet(slot, beats)
+            self.done.append(slot)
+            self.packets_checked += 1
+
+    # ---------------------------------------------------------------- scoreboard
+
+    def check_packet(self, slot, beats):
+        expected = slot.expected
+        width = self.build.beat_bytes
+        full = (1 << width) - 1
+        name = f"packet {slot.number} (flow {expected.flow})"
+        user = expected.user()
+        payload = bytearray()
+        report = bytearray()
+        payload_beats = [b for b in beats if not (b[3] >> 66) & 1]
+        report_beats = [b for b in beats if (b[3] >> 66) & 1]
+        if beats[:len(payload_beats)] != payload_beats:
+            self.fail(f"{name}: payload beat after a report beat")
+            return
+        for index, (data, keep, last, tuser, _) in enumerate(payload_beats):
+            final = index == len(payload_beats) - 1
+            count = bin(keep).count("1")
+            if last:
+                self.fail(f"{name}: tlast on a payload beat")
+            if (tuser & ((1 << 65) - 1)) != user or bool((tuser >> 65) & 1) != final:
+                self.fail(f"{name}: payload beat {index} tuser 0x{tuser:x}")
+            if (not final and keep != full) or keep != (1 << count) - 1:
+                self.fail(f"{name}: payload beat {index} tkeep 0x{keep:x}")
+            payload += data.to_bytes(width, "little")[:count]
+        for index, (data, keep, last, tuser, _) in enumerate(report_beats):
+            final = index == len(report_beats) - 1
+            count = bin(keep).count("1")
+            if (tuser & ((1 << 66) - 1)) != user:
+                self.fail(f"{name}: report beat {index} tuser 0x{tuser:x}")
+            if bool(last) != final or (not final and keep != full) or keep != (1 << count) - 1:
+                self.fail(f"{name}: report beat {index} tlast {last} tkeep 0x{keep:x}")
+            report += data.to_bytes(width, "little")[:count]
+        if bytes(payload) != expected.payload:
+            self.fail(f"{name}: payload of {len(payload)} bytes differs from the "
+                      f"{len(expected.payload)} expected")
+        if len(report) < 16:
+            self.fail(f"{name}: report of {len(report)} bytes")
+            return
+        parsed = parse_report(bytes(report))
+        if len(report) != 16 + 4 * parsed["count"]:
+            self.fail(f"{name}: report of {len(report)} bytes for count {parsed['count']}")
+        slot.report = parsed
+        if self.check_reports:
+            for problem in check_report(expected, parsed):
+                self.fail(f"{name}: {problem}")
+
+    # ---------------------------------------------------------------- figures
+
+    def latencies(self):
+        return [slot.report_cycle - slot.last_cycle for slot in self.done]
+
+
+async def watchdog(dut, cycles, what="test"):
+    await ClockCycles(dut.clk, cycles)
+    raise AssertionError(f"cycle watchdog: {what} ran past {cycles} cycles")
+
+
+async def start(dut, signatures=(), chain_limit=4, first_match=False, watchdog_cycles=400000,
+                **options):
+    """Environment out of reset and configured, with signatures loaded by backdoor."""
+    env = Env(dut, seed=cocotb.RANDOM_SEED, **options)
+    cocotb.start_soon(watchdog(dut, watchdog_cycles))
+    await env.reset()
+    await env.configure(chain_limit, first_match)
+    for signature in signatures:
+        env.table.add(signature)
+    await env.backdoor()
+    return env
+
+
+async def finish(env, counters=True):
+    """Drain, compare every report, and check the counters that follow from them."""
+    await env.drain()
+    env.check()
+    if env.packets_checked != env.packets_sent:
+        raise AssertionError(f"{env.packets_checked} reports for {env.packets_sent} packets")
+    if counters:
+        values = await env.counters()
+        await check_counters(env, values)
+    return env
+
+
+async def check_counters(env, values):
+    done = env.done
+    sums = {
+        "PACKETS_IN": len(done),
+        "PACKETS_OUT": len(done),
+        "BYTES_IN": sum(len(s.expected.payload) for s in done),
+        "BYTES_OUT": sum(len(s.expected.payload) for s in done),
+        "MATCHES": sum(s.report["count"] for s in done),
+        "REPORT_OVERFLOWS": sum(s.report["overflow"] for s in done),
+        "SEQUENCE_GAPS": sum(s.expected.gap for s in done),
+        "OVERSIZE_PACKETS": sum(s.expected.oversize for s in done),
+    }
+    # Bytes past the oversize cut may or may not count as taken
+    if any(s.expected.oversize for s in done):
+        del sums["BYTES_IN"]
+    for name, want in sums.items():
+        if name in values and values[name] != want:
+            env.fail(f"counter {name} {values[name]} expected {want}")
+
+    # A beat offered across the reset release may stall a few cycles before the
+    # block leaves reset inside, and those cycles are not counted.
+    stalls = env.valid_cycles - env.accepted_cycles
+    if "INPUT_STALLS" in values and not stalls - 4 <= values["INPUT_STALLS"] <= stalls:
+        env.fail(f"counter INPUT_STALLS {values['INPUT_STALLS']} expected {stalls}")
+    env.check()

@@ -1,0 +1,337 @@
+# ============================================================================
+# dmsn_model.py : transaction-level reference model of the scanner
+# ============================================================================
+
+import dataclasses
+
+from dmsn_tables import CLASS_CONSTANT, COMBINED, FILTER_FIELD, FILTER_WIDTH, bucket_hash, fold
+
+REPORT_CAP = 16
+HEADER_BYTES = 16
+ENTRY_BYTES = 4
+
+
+@dataclasses.dataclass
+class Beat:
+    data: bytes
+    keep: int
+    last: bool
+    flow: int = 0
+    seq: int = 0
+    stream: bool = False
+    groups: int = 0xFFFF
+    eos: bool = None
+
+    def user(self):
+        eos = self.last if self.eos is None else self.eos
+        return (self.flow | (self.seq << 16) | (int(self.stream) << 48)
+                | (self.groups << 49) | (int(eos) << 65))
+
+
+@dataclasses.dataclass
+class Match:
+    end: int
+    sig_id: int
+    record: int
+    add_gen: int
+    delete_gen: int
+    group: int
+
+
+@dataclasses.dataclass
+class Expected:
+    """Everything about one packet that does not depend on its generation."""
+    index: int
+    flow: int
+    seq: int
+    stream: bool
+    groups: int
+    payload: bytes
+    carried: bytes
+    gap: bool
+    oversize: bool
+    faults: int
+    matches: list = dataclasses.field(default_factory=list)
+    scan_error: bool = False
+    candidates: int = 0
+    bucket_hits: int = 0
+    lookups: int = 0
+    generations: tuple = (0,)
+    first_match: bool = False
+
+    def user(self):
+        return self.flow | (self.seq << 16) | (int(self.stream) << 48) | (self.groups << 49)
+
+    def listed(self, generation):
+        """Sorted matches live for a generation and enabled by the group mask."""
+        live = [m for m in self.matches
+                if m.add_gen <= generation < m.delete_gen and (self.groups >> m.group) & 1]
+        return sorted(live, key=lambda m: m.end)
+
+    def report(self, generation):
+        """Count, overflow and the full sorted list for one generation."""
+        live = self.listed(generation)
+        cap = 1 if self.first_match else REPORT_CAP
+        return min(cap, len(live)), len(live) > cap, live
+
+
+class FlowContext:
+    def __init__(self):
+        self.valid = False
+        self.expected = 0
+        self.carried = b""
+
+
+class Model:
+    def __init__(self, build, table, chain_limit=4):
+        self.build = build
+        self.table = table
+        self.chain_limit = chain_limit
+        self.flows = [FlowContext() for _ in range(build.flows)]
+        self.packets = 0
+        self.class_order = sorted(range(build.classes), key=lambda c: build.class_lengths[c])
+
+    def reset(self):
+        self.flows = [FlowContext() for _ in range(self.build.flows)]
+
+    # ------------------------------------------------------------ beat rules
+
+    def take(self, beats):
+        """Payload bytes and fault counts of one packet's beats."""
+        full = (1 << self.build.beat_bytes) - 1
+        first = beats[0]
+        payload = bytearray()
+        faults = 0
+        for beat in beats:
+            fault = False
+            if not beat.last:
+                if beat.keep != full:
+                    fault = True
+                else:
+                    payload += beat.data
+            else:
+                count = 0
+                while count < self.build.beat_bytes and (beat.keep >> count) & 1:
+                    count += 1
+                if beat.keep != (1 << count) - 1:
+                    fault = True
+                payload += beat.data[:count]
+            if (beat.flow, beat.seq, beat.stream, beat.groups) != (
+                    first.flow, first.seq, first.stream, first.groups):
+                fault = True
+            if beat.eos is not None and beat.eos != beat.last:
+                fault = True
+            if beat is first and first.stream and first.flow >= self.build.flows:
+                fault = True
+            faults += fault
+        return bytes(payload), faults
+
+    # ------------------------------------------------------------ flow context
+
+    def accept(self, beats, generations=(0,), first_match=False):
+        """Run one packet through the flow stage and the scan."""
+        first = beats[0]
+        payload, faults = self.take(beats)
+        oversize = len(payload) > self.build.largest_packet
+        payload = payload[:self.build.largest_packet]
+
+        carried = b""
+        gap = False
+        tracked = first.stream and first.flow < self.build.flows
+        if tracked:
+            context = self.flows[first.flow]
+            if context.valid and first.seq == context.expected:
+                carried = context.carried
+            elif context.valid:
+                gap = True
+            context.valid = not oversize
+            context.expected = (first.seq + len(payload)) & 0xFFFFFFFF
+            context.carried = (carried + payload)[-63:]
+
+        expected = Expected(self.packets, first.flow, first.seq, first.stream, first.groups,
+                            payload, carried, gap, oversize, faults,
+                            generations=tuple(generations), first_match=first_match)
+        self.packets += 1
+        self.scan(expected)
+        return expected
+
+    # ------------------------------------------------------------ scan
+
+    def scan(self, packet):
+        build = self.build
+        table = self.table
+        text = packet.carried + packet.payload
+        folded = fold(text)
+        carried = len(packet.carried)
+        lengths = build.class_lengths
+        longest = max(lengths)
+        field_mask = build.segment_bits - 1
+        filters = [table.filters[table.map[c]] for c in range(build.classes)]
+        stops = {}
+        for c in range(build.classes):
+            stops.setdefault(lengths[c] - 1, []).append(c)
+        seen = set()
+
+        for position in range(carried, len(text)):
+            value = 0
+            for distance in range(min(longest, position + 1)):
+                value ^= COMBINED[distance][folded[position - distance]]
+                for c in stops.get(distance, ()):
+                    segments = filters[c]
+                    for j in range(8):
+                        index = (value >> (FILTER_FIELD * j)) & field_mask
+                        if not (segments[j] >> index) & 1:
+                            break
+                    else:
+                        self.candidate(packet, text, position, c, value, seen)
+
+    def candidate(self, packet, text, position, class_index, value, seen):
+        build = self.build
+        table = self.table
+        length = build.class_lengths[class_index]
+        packet.candidates += 1
+        folded_hash = (value >> FILTER_WIDTH) ^ CLASS_CONSTANT[class_index]
+        bucket = folded_hash & (build.buckets - 1)
+        folded_fp = (folded_hash >> 12) & 0x3FF
+        exact_fp = (bucket_hash(class_index, text[position - length + 1:position + 1]) >> 12) & 0x3FF
+
+        row = bucket
+        walked = 0
+        hit = False
+        while True:
+            for slot in table.rows[row].slots:
+                if slot is None:
+                    continue
+                if slot.fingerprint != (folded_fp if slot.nocase else exact_fp):
+                    continue
+                hit = True
+                packet.lookups += 1
+                self.compare(packet, text, position, class_index, slot.record, seen)
+            following = table.rows[row].next
+            if following is None:
+                break
+            if walked >= self.chain_limit:
+                packet.scan_error = True
+                break
+            row = following
+            walked += 1
+        if hit:
+            packet.bucket_hits += 1
+
+    def compare(self, packet, text, position, class_index, record, seen):
+        build = self.build
+        address = self.table.record_address(record)
+        if self.table.dram.has_error(address, 128):
+            packet.scan_error = True
+            return
+        image = self.table.dram.read(address, 128)
+        length = image[18]
+        record_class = image[19]
+        group = image[21]
+        if (length < 2 or length > 64 or record_class >= build.classes
+                or build.class_lengths[record_class] > length or group > 15):
+            packet.scan_error = True
+            return
+        if record_class != class_index:
+            return
+        start = position - length + 1
+        if start < 0:
+            return
+        signature = image[96 - length:96]
+        window = text[start:position + 1]
+        if image[20] & 1:
+            if fold(window) != fold(signature):
+                return
+        elif window != signature:
+            return
+        carried = len(packet.carried)
+        start_offset = start - carried
+        end = position - carried
+        offset = int.from_bytes(image[22:24], "little")
+        depth = int.from_bytes(image[24:26], "little")
+        if start_offset < 0:
+            if offset or depth:
+                return
+        else:
+            if start_offset < offset:
+                return
+            if depth and end >= offset + depth:
+                return
+        if (record, end) in seen:
+            return
+        seen.add((record, end))
+        packet.matches.append(Match(
+            end, int.from_bytes(image[16:18], "little"), record,
+            int.from_bytes(image[0:8], "little"), int.from_bytes(image[8:16], "little"), group))
+
+
+# ============================================================================
+# Report images
+# ============================================================================
+
+def report_bytes(count, overflow, gap, scan_error, oversize, length, generation, entries):
+    header = (count | (int(overflow) << 8) | (int(gap) << 9) | (int(scan_error) << 10)
+              | (int(oversize) << 11) | (length << 16))
+    image = header.to_bytes(8, "little") + generation.to_bytes(8, "little")
+    for sig_id, end in entries:
+        image += (sig_id | (end << 16)).to_bytes(4, "little")
+    return image
+
+
+def parse_report(image):
+    header = int.from_bytes(image[0:8], "little")
+    report = {
+        "count": header & 0x1F,
+        "overflow": bool((header >> 8) & 1),
+        "gap": bool((header >> 9) & 1),
+        "scan_error": bool((header >> 10) & 1),
+        "oversize": bool((header >> 11) & 1),
+        "length": (header >> 16) & 0x3FFF,
+        "reserved": (header & 0xE0) | ((header >> 12) & 0xF) | (header >> 30),
+        "generation": int.from_bytes(image[8:16], "little"),
+        "entries": [],
+    }
+    for index in range(report["count"]):
+        word = int.from_bytes(image[16 + 4 * index:20 + 4 * index], "little")
+        report["entries"].append((word & 0xFFFF, (word >> 16) & 0x3FFF, word >> 30))
+    return report
+
+
+def check_report(expected, report):
+    """Return a list of differences between a parsed report and the model."""
+    problems = []
+    generation = report["generation"]
+    if generation not in expected.generations:
+        problems.append(f"generation {generation} not in {expected.generations}")
+        generation = expected.generations[0]
+    count, overflow, live = expected.report(generation)
+    for name, want in (("count", count), ("overflow", overflow), ("gap", expected.gap),
+                       ("scan_error", expected.scan_error), ("oversize", expected.oversize),
+                       ("length", len(expected.payload)), ("reserved", 0)):
+        if report[name] != want:
+            problems.append(f"{name} {report[name]} expected {want}")
+    entries = report["entries"]
+    if any(reserved for _, _, reserved in entries):
+        problems.append("entry reserved bits set")
+    ends = [end for _, end, _ in entries]
+    if ends != sorted(ends):
+        problems.append(f"entries out of order {ends}")
+    if len(entries) == count and count:
+        boundary = live[count - 1].end
+        want_below = sorted((m.sig_id, m.end) for m in live if m.end < boundary)
+        seen_below = sorted((s, e) for s, e, _ in entries if e < boundary)
+        if want_below != seen_below:
+            problems.append(f"entries {seen_below} expected {want_below}")
+        pool = [(m.sig_id, m.end) for m in live if m.end == boundary]
+        for sig_id, end, _ in entries:
+            if end == boundary:
+                if (sig_id, end) in pool:
+                    pool.remove((sig_id, end))
+                else:
+                    problems.append(f"entry {(sig_id, end)} not among ties at {boundary}")
+        if any(e > boundary for _, e, _ in entries):
+            problems.append(f"entry beyond the cap boundary {boundary}")
+    if problems:
+        want = [(m.sig_id, m.end) for m in live]
+        problems.append(f"model list {want[:24]}")
+    return problems

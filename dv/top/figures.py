@@ -1,0 +1,223 @@
+# ============================================================================
+# figures.py : line-rate, latency and adversarial measurements
+# ============================================================================
+
+import random
+import time
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from dmsn_env import build_of, finish, start
+from dmsn_tables import Signature
+
+LINE_RATE_CYCLES = 20000
+LINE_RATE_TARGET = 0.98
+LATENCY_HIT = 48
+RETIRE_TARGET = 1.0
+
+
+# ============================================================================
+# Workloads
+# ============================================================================
+
+def standard_workload(build, rng, total=16384):
+    """16 in class 2, 256 in class 3, the rest even over the longer classes."""
+    counts = [0] * build.classes
+    counts[0] = 16
+    counts[1] = 256
+    rest = total - 272
+    longer = build.classes - 2
+    for index in range(longer):
+        counts[2 + index] = rest // longer + (1 if index < rest % longer else 0)
+    signatures = []
+    for class_index, count in enumerate(counts):
+        size = build.class_lengths[class_index]
+        for _ in range(count):
+            length = rng.randint(size, min(64, 2 * size + 2))
+            signatures.append(Signature(len(signatures), rng.randbytes(length),
+                                        nocase=rng.random() < 0.5, class_index=class_index))
+    return signatures
+
+
+def long_workload(build, rng, total=16384, long_count=12000):
+    """Mostly signatures of 16 bytes or more, placed by the least-loaded rule."""
+    lengths = [rng.randint(16, 64) for _ in range(long_count)]
+    lengths += [rng.randint(2, 15) for _ in range(total - long_count)]
+    rng.shuffle(lengths)
+    return [Signature(index, rng.randbytes(length), nocase=rng.random() < 0.5)
+            for index, length in enumerate(lengths)]
+
+
+def record_indices(signatures):
+    for index, signature in enumerate(signatures):
+        signature.record = index
+        signature.sig_id = index
+    return signatures
+
+
+# ============================================================================
+# Line rate
+# ============================================================================
+
+async def line_rate(dut, workload="standard", latency=250, cycles=LINE_RATE_CYCLES):
+    wall = time.time()
+    rng = random.Random(cocotb.RANDOM_SEED + 11)
+    env = await start(dut, input_pause=0.0, output_pause=0.0, latency=latency,
+                      watchdog_cycles=cycles + 400000)
+    build = env.build
+    if workload == "long":
+        signatures = record_indices(long_workload(build, rng))
+    else:
+        signatures = record_indices(standard_workload(build, rng))
+    for signature in signatures:
+        env.table.add(signature)
+    await env.backdoor()
+    load_time = time.time() - wall
+    dut._log.info(f"class loads {env.table.class_load}, loaded in {load_time:.1f} s")
+
+    env.saturate = True
+    flows = 64
+    queued = 0
+    while queued < cycles * build.beat_bytes * 1.3:
+        length = rng.randint(64, 9216)
+        env.send_segment(rng.randrange(flows), rng.randbytes(length))
+        queued += length
+    start_valid, start_accepted = env.valid_cycles, env.accepted_cycles
+    await ClockCycles(dut.clk, cycles)
+    valid = env.valid_cycles - start_valid
+    accepted = env.accepted_cycles - start_accepted
+    figure = accepted / max(1, valid)
+
+    # Let the packet in progress finish, then drop the rest
+    env.queue.clear()
+    await finish(env)
+    values = await env.counters(("CANDIDATES", "RECORDS_FETCHED", "CACHE_MISSES",
+                                 "INPUT_STALLS"))
+    print(f"LINE_RATE build={build.name} workload={workload} "
+          f"dram={'fixed ' + str(latency) if isinstance(latency, int) else 'random %d-%d' % latency} "
+          f"accepted={100 * figure:.2f}% cycles={cycles} valid={valid} "
+          f"candidates={values['CANDIDATES']} fetched={values['RECORDS_FETCHED']} "
+          f"misses={values['CACHE_MISSES']} wall={time.time() - wall:.0f}s")
+    if valid < cycles - 10:
+        raise AssertionError(f"source valid in only {valid} of {cycles} cycles")
+    if figure < LINE_RATE_TARGET:
+        raise AssertionError(f"line rate {100 * figure:.2f}% below {100 * LINE_RATE_TARGET}%")
+    return figure
+
+
+# ============================================================================
+# Latency
+# ============================================================================
+
+def latency_signatures(build, rng, count):
+    signatures = []
+    for index in range(count):
+        class_index = index % build.classes
+        size = build.class_lengths[class_index]
+        data = bytes(rng.choice(b"ghijklmnopqrstuvw") for _ in range(size + rng.randrange(6)))
+        signatures.append(Signature(index, data, class_index=class_index, record=index))
+    return signatures
+
+
+def latency_traffic(env, rng, signatures, packets):
+    """One-beat packets in runs, between packets of a few beats with matches."""
+    width = env.build.beat_bytes
+    for index in range(packets):
+        if index % 4 == 3:
+            parts = []
+            for _ in range(rng.randint(1, 4)):
+                parts.append(rng.choice(signatures).data + b".")
+            env.send(env.traffic.beats(b"".join(parts)))
+        else:
+            text = rng.choice(signatures).data[-width:] if rng.random() < 0.5 else b"." * width
+            env.send(env.traffic.beats(text[:width]))
+
+
+async def latency(dut, misses):
+    wall = time.time()
+    rng = random.Random(cocotb.RANDOM_SEED + 12)
+    dram = 250
+    count = 600 if misses else 48
+    signatures = latency_signatures(build_of(dut), rng, count)
+    env = await start(dut, signatures, input_pause=0.0, output_pause=0.0, latency=dram)
+    env.saturate = True
+
+    if not misses:
+        for signature in signatures:
+            env.send(env.traffic.beats(b"." + signature.data + b"."))
+        await finish(env, counters=False)
+    # One packet alone gives the pipeline latency without queueing
+    env.send(env.traffic.beats(signatures[0].data[-env.build.beat_bytes:]))
+    await finish(env, counters=False)
+    isolated = env.latencies()[-1]
+
+    before = await env.counters(("CACHE_MISSES", "RECORDS_FETCHED"))
+    first = len(env.done)
+    latency_traffic(env, rng, signatures, 1200)
+    await finish(env, counters=False)
+    after = await env.counters(("CACHE_MISSES", "RECORDS_FETCHED"))
+    measured = env.latencies()[first:]
+    worst = max(measured)
+    width = env.build.beat_bytes
+    single = [slot.report_cycle - slot.last_cycle for slot in env.done[first:]
+              if len(slot.expected.payload) <= width]
+    new_misses = after["CACHE_MISSES"] - before["CACHE_MISSES"]
+    fetched = after["RECORDS_FETCHED"] - before["RECORDS_FETCHED"]
+    bound = LATENCY_HIT + (2 * dram if misses else 0)
+    print(f"LATENCY build={env.build.name} cache={'miss' if misses else 'hit'} "
+          f"max={worst} mean={sum(measured) / len(measured):.1f} min={min(measured)} "
+          f"isolated={isolated} over={sum(v > bound for v in measured)} bound={bound} "
+          f"max_one_beat={max(single)} "
+          f"packets={len(measured)} fetched={fetched} misses={new_misses} "
+          f"wall={time.time() - wall:.0f}s")
+    if not misses and new_misses:
+        raise AssertionError(f"{new_misses} cache misses in the all-hit run")
+    if misses and not new_misses:
+        raise AssertionError("no cache misses in the miss run")
+    if worst > bound:
+        raise AssertionError(f"latency {worst} cycles above {bound}")
+
+
+# ============================================================================
+# Adversarial
+# ============================================================================
+
+async def adversarial(dut):
+    wall = time.time()
+    build = build_of(dut)
+    signatures = [Signature(1, b"aa", nocase=False, class_index=0),
+                  Signature(2, b"AA", nocase=True, class_index=0)]
+    env = await start(dut, signatures, input_pause=0.0, output_pause=0.0)
+    env.saturate = True
+
+    # Warm the cache, then measure with the input saturated
+    env.send(env.traffic.beats(b"a" * 64))
+    await finish(env, counters=False)
+    for _ in range(20):
+        env.send(env.traffic.beats(b"a" * 512))
+    await ClockCycles(dut.clk, 300)
+    before = await env.counters(("CANDIDATES", "CACHE_MISSES", "PACKETS_IN"))
+    start_cycle = env.snapshot_cycle
+    start_valid = env.valid_cycles
+    await ClockCycles(dut.clk, 3000)
+    middle = await env.counters(("CANDIDATES", "CACHE_MISSES", "PACKETS_IN"))
+    cycles = env.snapshot_cycle - start_cycle
+    saturated = env.valid_cycles - start_valid >= cycles - 2
+    await finish(env, counters=False)
+    after = await env.counters(("CANDIDATES", "CACHE_MISSES"))
+
+    rate = (middle["CANDIDATES"] - before["CANDIDATES"]) / cycles
+    packets = middle["PACKETS_IN"] - before["PACKETS_IN"]
+    expected = sum(slot.expected.candidates for slot in env.done)
+    print(f"ADVERSARIAL build={build.name} retired_per_cycle={rate:.4f} cycles={cycles} "
+          f"packets_in_window={packets} "
+          f"candidates={after['CANDIDATES']} model_candidates={expected} "
+          f"misses_while_measured={middle['CACHE_MISSES'] - before['CACHE_MISSES']} "
+          f"wall={time.time() - wall:.0f}s")
+    if not saturated:
+        raise AssertionError("input ran dry while measuring")
+    if after["CANDIDATES"] != expected:
+        raise AssertionError(f"CANDIDATES {after['CANDIDATES']}, model {expected}")
+    if rate < RETIRE_TARGET:
+        raise AssertionError(f"{rate:.4f} candidates retired per cycle")

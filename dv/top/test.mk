@@ -1,0 +1,46 @@
+# ============================================================================
+# test.mk : top-level scanner tests
+# ============================================================================
+
+TESTS += top_scan
+top_scan_TOP    := dmsn_top_small
+top_scan_DIR    := dv/top
+top_scan_MODULE := test_scan
+top_scan_FILES  := dv/top/small.f
+
+TESTS += top_errors
+top_errors_TOP    := dmsn_top_small
+top_errors_DIR    := dv/top
+top_errors_MODULE := test_errors
+top_errors_FILES  := dv/top/small.f
+
+TESTS += top_reset
+top_reset_TOP    := dmsn_top_small
+top_reset_DIR    := dv/top
+top_reset_MODULE := test_reset
+top_reset_FILES  := dv/top/small.f
+
+TESTS += top_command
+top_command_TOP    := dmsn_top_small
+top_command_DIR    := dv/top
+top_command_MODULE := test_command
+top_command_FILES  := dv/top/small.f
+
+TESTS += top_random
+top_random_TOP    := dmsn_top_small
+top_random_DIR    := dv/top
+top_random_MODULE := test_random
+top_random_FILES  := dv/top/small.f
+top_random_SEED   := 7
+
+TESTS += top_figures
+top_figures_TOP    := dmsn_top_small
+top_figures_DIR    := dv/top
+top_figures_MODULE := test_figures
+top_figures_FILES  := dv/top/small.f
+
+TESTS += top_line_rate_large
+top_line_rate_large_TOP    := dmsn_top_large
+top_line_rate_large_DIR    := dv/top
+top_line_rate_large_MODULE := test_line_rate_large
+top_line_rate_large_FILES  := dv/top/large.f
