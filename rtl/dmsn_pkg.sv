@@ -298,6 +298,7 @@ package dmsn_pkg;
   // collector to tracker
   typedef struct packed {
     logic        mark;
+    logic        last;
     tag_t        tag;
     pos_t        end_pos;
     class_t      class_index;
@@ -388,6 +389,7 @@ package dmsn_pkg;
   typedef struct packed {
     slot_index_t      slot;
     logic             mark;
+    logic             last;
     tag_t             tag;
     pos_t             end_pos;
     logic             scan_error;

@@ -44,7 +44,7 @@ module dmsn_reorder
   localparam logic [MATCH_COUNT_BITS:0] REPORT_FULL = (MATCH_COUNT_BITS + 1)'(REPORT_CAP);
 
   typedef struct packed {
-    logic         mark;
+    logic         last;
     tag_t         tag;
     pos_t         end_pos;
     logic         scan_error;
@@ -68,7 +68,7 @@ module dmsn_reorder
     logic       scan_error;
     logic       free;
     entry_t     entry;
-    logic       mark;
+    logic       close;
     tag_t       tag;
   } report_op_t;
 
@@ -90,12 +90,13 @@ module dmsn_reorder
   slot_index_t                           fetch_slot_s1_q;
   logic        [     SLOT_DATA_BITS-1:0] read_data;
 
+  // A bare mark only closes its packet's report
   assign write_data = '{
-          mark: tracker_release_write.mark,
+          last: tracker_release_write.last,
           tag: tracker_release_write.tag,
           end_pos: tracker_release_write.end_pos,
           scan_error: tracker_release_write.scan_error,
-          match_count: tracker_release_write.match_count,
+          match_count: tracker_release_write.mark ? '0 : tracker_release_write.match_count,
           sig: tracker_release_write.sig,
           entry: tracker_release_write.entry
       };
@@ -225,6 +226,7 @@ module dmsn_reorder
   assign retire_go = head_valid && (!report_closed_q[retire_report_q] || report_reopen);
   assign head_pop = retire_go && pair_last;
 
+  // A packet's last slot closes the report with its final pair
   assign retire_op = '{
           drain: (pair_q != '0),
           count: op_count,
@@ -234,7 +236,7 @@ module dmsn_reorder
           scan_error: head.data.scan_error,
           free: pair_last && (head.data.match_count > WRITTEN_MATCHES),
           entry: head.data.entry,
-          mark: pair_last && head.data.mark,
+          close: pair_last && head.data.last,
           tag: head.data.tag
       };
 
@@ -333,8 +335,8 @@ module dmsn_reorder
   assign update_base = report_count_q[update_report_q];
   assign update_base_next = update_base + 1'b1;
   assign update_sum = {1'b0, update_base} + (MATCH_COUNT_BITS + 1)'(update_op.count);
-  assign update_close = update_valid && update_op.mark;
-  assign retire_close = retire_go && retire_op.mark;
+  assign update_close = update_valid && update_op.close;
+  assign retire_close = retire_go && retire_op.close;
 
   // Slot ownership
   always_ff @(posedge clk or negedge rst_n) begin

@@ -294,6 +294,7 @@ module dmsn_tracker
     immediate_write            = '0;
     immediate_write.slot       = context_s2.slot;
     immediate_write.mark       = mark_s2;
+    immediate_write.last       = context_s2.last;
     immediate_write.tag        = context_s2.tag;
     immediate_write.end_pos    = context_s2.end_pos;
     immediate_write.scan_error = !mark_s2 && chain_error_s2;

@@ -456,6 +456,7 @@ module dmsn_tracker_entries
   always_comb begin
     entry_write = '0;
     entry_write.slot = context_read[1].slot;
+    entry_write.last = context_read[1].last;
     entry_write.tag = context_read[1].tag;
     entry_write.end_pos = context_read[1].end_pos;
     entry_write.scan_error = write_error_q;

@@ -102,35 +102,35 @@ module dmsn_collector_checker
   // ==========================================================================
 
   logic                           previous_valid_q;
-  logic                           previous_mark_q;
+  logic                           previous_last_q;
   tag_t                           previous_tag_q;
   pos_t                           previous_end_pos_q;
   class_t                         previous_class_q;
   slot_index_t                    previous_slot_q;
-  logic        [PENDING_BITS-1:0] marks_pending_q;
+  logic        [PENDING_BITS-1:0] ends_pending_q;
   logic                           last_in;
-  logic                           mark_out;
+  logic                           last_out;
 
   assign last_in  = bloom_collector_valid && bloom_collector_last;
-  assign mark_out = sent && collector_tracker_candidate.mark;
+  assign last_out = sent && collector_tracker_candidate.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       previous_valid_q <= 1'b0;
-      marks_pending_q  <= '0;
+      ends_pending_q   <= '0;
     end else begin
       if (sent) begin
         previous_valid_q <= 1'b1;
       end
-      if (last_in != mark_out) begin
-        marks_pending_q <= last_in ? marks_pending_q + 1'b1 : marks_pending_q - 1'b1;
+      if (last_in != last_out) begin
+        ends_pending_q <= last_in ? ends_pending_q + 1'b1 : ends_pending_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (sent) begin
-      previous_mark_q <= collector_tracker_candidate.mark;
+      previous_last_q <= collector_tracker_candidate.last;
       previous_tag_q <= collector_tracker_candidate.tag;
       previous_end_pos_q <= collector_tracker_candidate.end_pos;
       previous_class_q <= collector_tracker_candidate.class_index;
@@ -144,17 +144,21 @@ module dmsn_collector_checker
 
   packet_tag_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sent && previous_valid_q && !previous_mark_q
+    sent && previous_valid_q && !previous_last_q
     |-> collector_tracker_candidate.tag == previous_tag_q);
 
   position_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sent && previous_valid_q && !previous_mark_q && !collector_tracker_candidate.mark
+    sent && previous_valid_q && !previous_last_q && !collector_tracker_candidate.mark
     |-> {collector_tracker_candidate.end_pos, collector_tracker_candidate.class_index}
         > {previous_end_pos_q, previous_class_q});
 
-  one_mark_per_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) mark_out |-> marks_pending_q != '0);
+  one_last_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) last_out |-> ends_pending_q != '0);
+
+  mark_ends_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sent && collector_tracker_candidate.mark |-> collector_tracker_candidate.last);
 
 endmodule
 

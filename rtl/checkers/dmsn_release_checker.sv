@@ -5,22 +5,25 @@
 module dmsn_release_checker
   import dmsn_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic        [     BEAT_BITS-1:0] m_axis_tdata,
-    input logic        [    BEAT_BYTES-1:0] m_axis_tkeep,
-    input logic                             m_axis_tlast,
-    input logic        [TUSER_OUT_BITS-1:0] m_axis_tuser,
-    input logic                             m_axis_tvalid,
-    input logic                             m_axis_tready,
-    input logic                             tracker_release_valid,
-    input slot_index_t                      tracker_release_slot,
-    input logic                             release_tracker_drain_valid,
-    input logic        [               2:0] release_tracker_drain_pair,
-    input logic                             release_collector_free,
-    input logic                             ingress_release_start,
-    input logic                             release_ingress_tag_free,
-    input logic                             release_ingress_lines_free_valid,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic         [     BEAT_BITS-1:0] m_axis_tdata,
+    input logic         [    BEAT_BYTES-1:0] m_axis_tkeep,
+    input logic                              m_axis_tlast,
+    input logic         [TUSER_OUT_BITS-1:0] m_axis_tuser,
+    input logic                              m_axis_tvalid,
+    input logic                              m_axis_tready,
+    input logic                              tracker_release_valid,
+    input slot_index_t                       tracker_release_slot,
+    input logic                              tracker_release_mark,
+    input logic                              tracker_release_last,
+    input match_count_t                      tracker_release_count,
+    input logic                              release_tracker_drain_valid,
+    input logic         [               2:0] release_tracker_drain_pair,
+    input logic                              release_collector_free,
+    input logic                              ingress_release_start,
+    input logic                              release_ingress_tag_free,
+    input logic                              release_ingress_lines_free_valid,
 
     // Reorder internals
     input logic               head_pop,
@@ -117,6 +120,12 @@ module dmsn_release_checker
   retire_in_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_collector_free |-> slot_written_q[retire_slot_q]);
+
+  // A bare mark carries no matches and always ends its packet
+  mark_is_empty_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracker_release_valid && tracker_release_mark
+        |-> tracker_release_last && tracker_release_count == '0);
 
   drain_pair_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,6 +243,9 @@ bind dmsn_release dmsn_release_checker u_release_checker (
     .m_axis_tready                   (m_axis_tready),
     .tracker_release_valid           (tracker_release_valid),
     .tracker_release_slot            (tracker_release_write.slot),
+    .tracker_release_mark            (tracker_release_write.mark),
+    .tracker_release_last            (tracker_release_write.last),
+    .tracker_release_count           (tracker_release_write.match_count),
     .release_tracker_drain_valid     (release_tracker_drain_valid),
     .release_tracker_drain_pair      (release_tracker_drain_pair),
     .release_collector_free          (release_collector_free),

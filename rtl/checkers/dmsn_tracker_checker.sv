@@ -23,6 +23,8 @@ module dmsn_tracker_checker
     input logic                                                 cache_tracker_ready,
     input logic                                                 tracker_release_valid,
     input slot_index_t                                          tracker_release_slot,
+    input logic                                                 tracker_release_mark,
+    input logic                                                 tracker_release_last,
     input logic                                                 walk_push,
     input logic                                                 walk_room,
     input logic            [$clog2(TRACKER_ENTRIES+1)-1:0]      walk_count,
@@ -143,6 +145,8 @@ TRACKER_ENTRIES+1
 
   // A slot is armed when its item is accepted and written exactly once after
   logic [REORDER_ENTRIES-1:0] slot_armed_q;
+  logic [REORDER_ENTRIES-1:0] slot_mark_q;
+  logic [REORDER_ENTRIES-1:0] slot_last_q;
   logic                       accept;
 
   assign accept = collector_tracker_valid && tracker_collector_ready;
@@ -169,6 +173,23 @@ TRACKER_ENTRIES+1
   slot_written_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     tracker_release_valid |-> slot_armed_q[tracker_release_slot]);
+
+  // Packet end flags
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      slot_mark_q[collector_tracker_candidate.slot] <= collector_tracker_candidate.mark;
+      slot_last_q[collector_tracker_candidate.slot] <= collector_tracker_candidate.last;
+    end
+  end
+
+  slot_end_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracker_release_valid |-> tracker_release_mark == slot_mark_q[tracker_release_slot]
+                              && tracker_release_last == slot_last_q[tracker_release_slot]);
+
+  mark_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && collector_tracker_candidate.mark |-> collector_tracker_candidate.last);
 
 
   localparam logic [1:0] FREE = 2'd0;
@@ -247,6 +268,8 @@ bind dmsn_tracker dmsn_tracker_checker u_tracker_checker (
     .cache_tracker_ready        (cache_tracker_ready),
     .tracker_release_valid      (tracker_release_valid),
     .tracker_release_slot       (tracker_release_write.slot),
+    .tracker_release_mark       (tracker_release_write.mark),
+    .tracker_release_last       (tracker_release_write.last),
     .walk_push                  (walk_push),
     .walk_room                  (walk_room),
     .walk_count                 (walk_count),

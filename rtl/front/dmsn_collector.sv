@@ -193,11 +193,12 @@ module dmsn_collector
       .index    (hit_index)
   );
 
-  // One item a cycle: a candidate while hits remain, then the mark of a last
-  // beat. A beat with neither never enters the FIFO.
+  // One item a cycle. The final candidate of a last beat ends the packet, and
+  // a last beat without hits sends a bare mark instead. A beat with neither
+  // never enters the FIFO.
   assign emit = head_valid_q && pipe_advance && slot_available;
   assign emit_candidate = emit && hit_found;
-  assign beat_done = emit && (!hit_found || (!hit_more && !head_entry.last));
+  assign beat_done = emit && !hit_more;
   assign head_load = (unread_q != '0) && (!head_valid_q || beat_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -268,6 +269,7 @@ module dmsn_collector
 
   logic                            gather_valid_q;
   logic                            gather_mark_q;
+  logic                            gather_last_q;
   tag_t                            gather_tag_q;
   pos_t                            gather_offset_q;
   logic        [POSITION_BITS-1:0] gather_position_q;
@@ -288,6 +290,7 @@ module dmsn_collector
   always_ff @(posedge clk) begin
     if (emit) begin
       gather_mark_q <= !hit_found;
+      gather_last_q <= head_entry.last && !hit_more;
       gather_tag_q <= head_entry.tag;
       gather_offset_q <= head_entry.offset;
       gather_position_q <= hit_index[HIT_INDEX_BITS-1-:POSITION_BITS];
@@ -318,6 +321,7 @@ module dmsn_collector
 
   logic        hash_valid_q;
   logic        hash_mark_q;
+  logic        hash_last_q;
   tag_t        hash_tag_q;
   pos_t        hash_end_pos_q;
   class_t      hash_class_q;
@@ -337,6 +341,7 @@ module dmsn_collector
   always_ff @(posedge clk) begin
     if (pipe_advance && gather_valid_q) begin
       hash_mark_q <= gather_mark_q;
+      hash_last_q <= gather_last_q;
       hash_tag_q <= gather_tag_q;
       hash_end_pos_q <= gather_offset_q + pos_t'(gather_position_q);
       hash_class_q <= gather_class_q;
@@ -347,6 +352,7 @@ module dmsn_collector
   end
 
   assign hash_candidate.mark = hash_mark_q;
+  assign hash_candidate.last = hash_last_q;
   assign hash_candidate.tag = hash_tag_q;
   assign hash_candidate.end_pos = hash_end_pos_q;
   assign hash_candidate.class_index = hash_class_q;

@@ -80,6 +80,7 @@ class Build:
         fields = {}
         for name, width in reversed([
             ("mark", 1),
+            ("last", 1),
             ("tag", self.tag_bits),
             ("end_pos", POS_BITS),
             ("class_index", CLASS_BITS),
@@ -110,7 +111,11 @@ def bucket_hash(key, class_index):
 
 
 def expected_items(build, beat, hits):
-    """Candidates of one kept beat in position and class order, then its mark."""
+    """Candidates of one kept beat in position and class order.
+
+    The final candidate of a packet's last beat ends the packet, and a last
+    beat without hits gives a bare end mark instead.
+    """
     items = []
     for position, class_index in sorted(hits):
         length = build.lengths[class_index]
@@ -121,6 +126,7 @@ def expected_items(build, beat, hits):
         exact = bucket_hash(raw_key, class_index)
         items.append({
             "mark": 0,
+            "last": 0,
             "tag": beat["tag"],
             "end_pos": beat["offset"] + position,
             "class_index": class_index,
@@ -128,6 +134,8 @@ def expected_items(build, beat, hits):
             "fp_folded": folded >> 12 & 0x3FF,
             "fp_exact": exact >> 12 & 0x3FF,
         })
-    if beat["last"]:
-        items.append({"mark": 1, "tag": beat["tag"]})
+    if beat["last"] and items:
+        items[-1]["last"] = 1
+    elif beat["last"]:
+        items.append({"mark": 1, "last": 1, "tag": beat["tag"]})
     return items

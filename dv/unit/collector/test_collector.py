@@ -70,6 +70,9 @@ class Bench:
         self.fewest_credits = build.depth
         self.first_item = None
         self.last_item = None
+        self.open_packets = collections.deque()
+        self.packets = 0
+        self.marks = 0
 
     def idle_inputs(self):
         self.dut.bloom_collector_valid.value = 0
@@ -90,6 +93,18 @@ class Bench:
         if not item["mark"]:
             self.candidates += 1
 
+        # Packet ends: one last item each, a bare mark only after a last beat without hits
+        assert self.open_packets, f"cycle {cycle}: item {item} after every packet ended"
+        tag, last_hits = self.open_packets[0]
+        assert item["tag"] == tag, f"cycle {cycle}: item {item} outside packet {tag}"
+        assert not item["mark"] or item["last"], f"cycle {cycle}: mark without last {item}"
+        if item["last"]:
+            self.open_packets.popleft()
+            self.packets += 1
+            self.marks += item["mark"]
+            assert item["mark"] == int(not last_hits), (
+                f"cycle {cycle}: packet {tag} ends with {item}, last beat hits {last_hits}")
+
     async def run(self, beats, ready_chance, input_chance, free_plan, limit):
         dut = self.dut
         build = self.build
@@ -108,6 +123,10 @@ class Bench:
                 self.credits -= 1
                 self.fewest_credits = min(self.fewest_credits, self.credits)
                 self.expected.extend(expected_items(build, beat, hits))
+                if beat["first"]:
+                    self.open_packets.append((beat["tag"], None))
+                if beat["last"]:
+                    self.open_packets[-1] = (beat["tag"], bool(hits))
             else:
                 dut.bloom_collector_valid.value = 0
             ready = random.random() < ready_chance
@@ -148,6 +167,8 @@ class Bench:
             await RisingEdge(dut.clk)
         assert self.counted == self.candidates, (
             f"CANDIDATES counted {self.counted}, sent {self.candidates}")
+        assert not self.open_packets, f"{len(self.open_packets)} packets never ended"
+        assert self.received == self.candidates + self.marks
         return cycle
 
 
@@ -229,6 +250,22 @@ async def one_item_per_cycle(dut):
     span = bench.last_item - bench.first_item + 1
     dut._log.info(f"{items} items in {span} cycles, {bench.bubbles} idle")
     assert bench.bubbles == 0 and span == items
+
+
+@cocotb.test()
+async def last_beat_hits(dut):
+    """Packets whose last beat hits end on their final candidate, with no mark."""
+    bench = await start(dut, 100000)
+    build = bench.build
+    beats = make_packets(build, bench.random, 150, ["none", "one", "sparse", "full"],
+                         [4, 3, 2, 1])
+    beats = [(beat, hits if hits or not beat["last"] else [(0, bench.random.randrange(
+        build.classes))]) for beat, hits in beats]
+    for beat, _ in beats:
+        beat["count"] = max(beat["count"], 1)
+    await bench.run(beats, 0.8, 0.9, prompt_frees(bench.random, 0.9), 50000)
+    assert bench.packets == 150 and bench.marks == 0
+    assert bench.received == bench.candidates
 
 
 @cocotb.test()

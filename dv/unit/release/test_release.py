@@ -73,11 +73,12 @@ class Build:
 
 
 class Item:
-    """One reorder slot: a candidate or a packet's end mark."""
+    """One reorder slot: a candidate, which may end its packet, or a bare end mark."""
 
-    def __init__(self, packet, mark, end_pos=0, count=0, ids=(), scan_error=0):
+    def __init__(self, packet, mark, end_pos=0, count=0, ids=(), scan_error=0, last=None):
         self.packet = packet
         self.mark = mark
+        self.last = mark if last is None else last
         self.end_pos = end_pos
         self.count = count
         self.ids = list(ids)
@@ -107,7 +108,7 @@ class Packet:
         self.first_line = None
         self.beats_written = 0
 
-    def make_items(self, random, heavy):
+    def make_items(self, random, heavy, last_rate=0.5):
         count = 0 if self.length == 0 else random.choice([0, 1, 2, 3, 5, 8] + ([20, 30] if heavy else []))
         ends = sorted(random.randrange(self.length) for _ in range(count))
         for end in ends:
@@ -126,7 +127,11 @@ class Packet:
             ids = [random.getrandbits(16) for _ in range(kept)]
             error = int(random.random() < 0.04)
             self.items.append(Item(self, False, end, matches, ids, error))
-        self.items.append(Item(self, True, 0, 0, [], int(random.random() < 0.02)))
+        # A packet whose last beat hits ends on its final candidate
+        if self.items and random.random() < last_rate:
+            self.items[-1].last = True
+        else:
+            self.items.append(Item(self, True, 0, 0, [], int(random.random() < 0.02)))
 
     def expected_report(self):
         matches = [(sig, item.end_pos) for item in self.items for sig in item.ids]
@@ -222,7 +227,8 @@ class Bench:
         self.stable_cycles = 0
         self.oldest_state = None
         self.errors = []
-        self.mark_write_cycle = {}
+        self.end_write_cycle = {}
+        self.last_candidates = collections.Counter()
         self.last_beat_cycle = {}
 
     # ------------------------------------------------------------------------
@@ -306,12 +312,14 @@ class Bench:
             sig1 = item.ids[1] if len(item.ids) > 1 else self.random.getrandbits(16)
             end_pos = item.end_pos if not item.mark else self.random.getrandbits(14)
             write = pack([
-                (item.slot, build.slot_bits), (int(item.mark), 1), (item.packet.tag, build.tag_bits),
-                (end_pos, 14), (item.scan_error, 1), (item.count, 5), (sig1, 16), (sig0, 16),
-                (item.entry, build.entry_bits)])
+                (item.slot, build.slot_bits), (int(item.mark), 1), (int(item.last), 1),
+                (item.packet.tag, build.tag_bits), (end_pos, 14), (item.scan_error, 1),
+                (item.count, 5), (sig1, 16), (sig0, 16), (item.entry, build.entry_bits)])
             self.dut.tracker_release_write.value = write
-            if item.mark:
-                self.mark_write_cycle[item.packet.index] = self.cycle
+            if item.last:
+                self.end_write_cycle[item.packet.index] = self.cycle
+            if item.last and not item.mark:
+                self.last_candidates[min(item.count, 3)] += 1
             valid = 1
             break
         self.dut.tracker_release_valid.value = valid
@@ -561,7 +569,7 @@ async def start_bench(dut, clock=True):
     await reset(dut)
 
 
-def make_packets(random, build, count, first_match_rate, heavy, long_rate=0.05):
+def make_packets(random, build, count, first_match_rate, heavy, long_rate=0.05, last_rate=0.5):
     packets = []
     for index in range(count):
         roll = random.random()
@@ -572,7 +580,7 @@ def make_packets(random, build, count, first_match_rate, heavy, long_rate=0.05):
         else:
             length = random.randint(build.longest // 3, build.longest)
         packet = Packet(random, index, length, random.random() < first_match_rate)
-        packet.make_items(random, heavy)
+        packet.make_items(random, heavy, last_rate)
         packets.append(packet)
     return packets
 
@@ -613,6 +621,31 @@ async def slow_output(dut):
 
 
 @cocotb.test()
+async def last_candidates(dut):
+    """Packets ending on a candidate of 0, 1, 2 and more than 2 matches, with drains"""
+    random = rng(8)
+    build = Build(dut)
+    packets = make_packets(random, build, 120, 0.2, True, last_rate=1.0)
+    for packet in packets:
+        if not packet.items[-1].mark or packet.length == 0:
+            continue
+        # Give a packet of no candidates a lone last one
+        end = random.randrange(packet.length)
+        matches = random.choice([0, 1, 2, 3, 7, REPORT_CAP, REPORT_CAP + 1])
+        ids = [random.getrandbits(16) for _ in range(min(matches, REPORT_CAP))]
+        packet.items = [Item(packet, False, end, matches, ids, 0, last=True)]
+    await start_bench(dut)
+    bench = Bench(dut, build, random, packets, in_rate=0.9, ready_rate=0.6, long_rate=0.1)
+    cocotb.start_soon(watchdog(dut.clk, 60200))
+    await bench.run(60000)
+    bench.final_checks()
+    seen = bench.last_candidates
+    dut._log.info(f"{build.name}: last candidates by matches 0, 1, 2, more: "
+                  f"{[seen[count] for count in range(4)]}")
+    assert all(seen[count] >= 3 for count in range(4)), seen
+
+
+@cocotb.test()
 async def mark_to_report_latency(dut):
     """Cycles from a packet's mark write to its last report beat, output ready"""
     random = rng(4)
@@ -630,7 +663,7 @@ async def mark_to_report_latency(dut):
     cocotb.start_soon(watchdog(dut.clk, 5000))
     await bench.run(4000)
     bench.final_checks()
-    latencies = [bench.last_beat_cycle[index] - bench.mark_write_cycle[index] for index in range(6)]
+    latencies = [bench.last_beat_cycle[index] - bench.end_write_cycle[index] for index in range(6)]
     dut._log.info(f"{build.name}: mark write to last report beat {latencies} cycles")
     assert max(latencies) <= 7 + build.header_beats, latencies
 

@@ -56,8 +56,8 @@ class Layout:
                 for name, (position, width) in self.offsets.items()}
 
 
-CANDIDATE = Layout([("mark", 1), ("tag", TAG_BITS), ("end_pos", 14), ("class_index", 3),
-                    ("bucket", 12), ("fp_folded", 10), ("fp_exact", 10),
+CANDIDATE = Layout([("mark", 1), ("last", 1), ("tag", TAG_BITS), ("end_pos", 14),
+                    ("class_index", 3), ("bucket", 12), ("fp_folded", 10), ("fp_exact", 10),
                     ("slot", REORDER_BITS)])
 SLOT = Layout([("valid", 1), ("nocase", 1), ("fp", 10), ("record", 16)])
 REQUEST_ROW_BITS = 1 + ROW_BITS + SLOTS * SLOT.width
@@ -65,7 +65,8 @@ REQUEST = Layout([("write", 1), ("row", ROW_BITS), ("data", REQUEST_ROW_BITS)])
 LOOKUP = Layout([("entry", ENTRY_BITS), ("tag", TAG_BITS), ("end_pos", 14),
                  ("class_index", 3), ("record", 16)])
 RESULT = Layout([("valid", 1), ("entry", ENTRY_BITS), ("match", 1), ("error", 1), ("sig", 16)])
-WRITE = Layout([("slot", REORDER_BITS), ("mark", 1), ("tag", TAG_BITS), ("end_pos", 14),
+WRITE = Layout([("slot", REORDER_BITS), ("mark", 1), ("last", 1), ("tag", TAG_BITS),
+                ("end_pos", 14),
                 ("scan_error", 1), ("match_count", 5), ("sig1", 16), ("sig0", 16),
                 ("entry", ENTRY_BITS)])
 
@@ -180,6 +181,9 @@ class Bench:
         self.drain_waits = collections.deque([None] * DRAIN_LATENCY)
         self.draining = {}
         self.writes = 0
+        self.ends_sent = 0
+        self.ends_written = 0
+        self.last_candidates = 0
         self.retired = []
 
         # Totals
@@ -205,12 +209,15 @@ class Bench:
         dut.release_tracker_free_valid.value = 0
         dut.release_tracker_free_entry.value = 0
 
-    def candidate(self, bucket, fp_folded, fp_exact, class_index=0):
-        self.items.append(dict(mark=0, bucket=bucket, fp_folded=fp_folded, fp_exact=fp_exact,
-                               class_index=class_index))
+    def candidate(self, bucket, fp_folded, fp_exact, class_index=0, last=0):
+        self.items.append(dict(mark=0, last=last, bucket=bucket, fp_folded=fp_folded,
+                               fp_exact=fp_exact, class_index=class_index))
+        self.ends_sent += last
 
     def mark(self):
-        self.items.append(dict(mark=1, bucket=0, fp_folded=0, fp_exact=0, class_index=0))
+        self.items.append(dict(mark=1, last=1, bucket=0, fp_folded=0, fp_exact=0,
+                               class_index=0))
+        self.ends_sent += 1
 
     def write_row(self, row, content):
         self.commands.append((1, row, content.copy()))
@@ -379,7 +386,11 @@ class Bench:
         candidate.write_cycle = self.cycle
         self.writes += 1
         assert write["mark"] == fields["mark"], f"{where}: mark"
+        assert write["last"] == fields["last"], f"{where}: last"
         assert write["tag"] == fields["tag"], f"{where}: tag"
+        self.ends_written += write["last"]
+        if write["last"] and not write["mark"]:
+            self.last_candidates += 1
         if fields["mark"]:
             self.release_slot(slot)
             return
@@ -450,6 +461,8 @@ class Bench:
             await self.step()
         open_items = [slot for slot, candidate in self.by_slot.items() if not candidate.written]
         assert not open_items, f"slots never written: {open_items[:8]}"
+        assert self.ends_written == self.ends_sent, \
+            f"{self.ends_written} packet ends written, {self.ends_sent} sent"
         assert self.counted["fetched"] == self.lookups, "RECORDS_FETCHED"
         assert self.counted["hits"] == self.expected_hits, \
             f"BUCKET_HITS {self.counted['hits']} not {self.expected_hits}"
@@ -516,7 +529,8 @@ async def no_agreeing_slot_rate(dut):
     await bench.run(100)
     first = bench.cycle
     for serial in range(2000):
-        bench.candidate(serial % 16, 100 + serial % 7, 200 + serial % 5)
+        bench.candidate(serial % 16, 100 + serial % 7, 200 + serial % 5,
+                        last=int(serial % 100 == 24))
         if serial % 50 == 49:
             bench.mark()
     await bench.run(20000)
@@ -575,7 +589,7 @@ async def chains_and_limit(dut):
 
 @cocotb.test()
 async def random_walks(dut):
-    """Full buckets, chains, errors, drains, marks and slow lookups out of order."""
+    """Full buckets, chains, errors, drains, packet ends and slow lookups out of order."""
     random = rng(4)
     bench = await start(dut, random, limit=4, budget=400000)
     bench.ready_rate = 0.8
@@ -586,15 +600,17 @@ async def random_walks(dut):
     random_table(bench, random, range(200), [3, 4, 5], records, [0, 0, 0, 1, 2, 5, 6])
     await bench.run(5000)
     for serial in range(6000):
+        end = random.random()
         bench.candidate(random.randrange(220), random.choice([3, 4, 5, 6]),
-                        random.choice([3, 4, 5, 6]), random.randrange(8))
-        if random.random() < 0.1:
+                        random.choice([3, 4, 5, 6]), random.randrange(8), last=int(end < 0.1))
+        if 0.1 <= end < 0.15:
             bench.mark()
     await bench.run(350000)
     bench.check_drains()
-    dut._log.info("%d writes, %d lookups, %d drained entries", bench.writes, bench.lookups,
-                  len(bench.retired))
+    dut._log.info("%d writes, %d lookups, %d drained entries, %d last candidates", bench.writes,
+                  bench.lookups, len(bench.retired), bench.last_candidates)
     assert len(bench.retired) > 50
+    assert len([item for item in bench.retired if item[0].fields["last"]]) > 5
 
 
 @cocotb.test()
@@ -619,7 +635,7 @@ async def many_matches(dut):
         extension += len(rows) - 1
     await bench.run(200)
     for serial in range(400):
-        bench.candidate(serial % 8, 0, 21)
+        bench.candidate(serial % 8, 0, 21, last=int(serial % 5 == 4))
     await bench.run(200000)
     bench.check_drains()
     assert len(bench.retired) == 400
