@@ -11,6 +11,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 FOLD = bytes((b + 0x20) if 0x41 <= b <= 0x5A else b for b in range(256))
 ALL_ONES = (1 << 64) - 1
 NO_ROW = 0xFFFF
+LONG_CLASS = 5
 
 # Descriptor opcodes
 OP_NOP = 0
@@ -314,8 +315,15 @@ class Table:
         self.dram.write(self.record_address(signature.record), record_bytes(signature))
 
     def choose_class(self, length):
-        fitting = [c for c, size in enumerate(self.build.class_lengths) if size <= length]
-        return min(fitting, key=lambda c: (self.class_load[c], -self.build.class_lengths[c]))
+        lengths = self.build.class_lengths
+        fitting = [c for c, size in enumerate(lengths) if size <= length]
+
+        # Signatures of 5 bytes or more stay out of the short classes, unless
+        # the build has no longer class
+        long_classes = [c for c in fitting if lengths[c] >= LONG_CLASS]
+        if long_classes:
+            fitting = long_classes
+        return min(fitting, key=lambda c: (self.class_load[c], -lengths[c]))
 
     def class_key(self, signature):
         return signature.data[-self.build.class_lengths[signature.class_index]:]

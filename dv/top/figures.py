@@ -6,7 +6,7 @@ import random
 import time
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from dmsn_env import build_of, finish, start
 from dmsn_tables import Signature
@@ -14,6 +14,9 @@ from dmsn_tables import Signature
 LINE_RATE_CYCLES = 20000
 LINE_RATE_TARGET = 0.98
 LATENCY_HIT = 48
+LATENCY_DRAM = 250
+LATENCY_PACKETS = 1200
+FILLS_IN_FLIGHT = {"large": 32, "small": 16}
 RETIRE_TARGET = 1.0
 
 
@@ -134,47 +137,126 @@ def latency_traffic(env, rng, signatures, packets):
             env.send(env.traffic.beats(text[:width]))
 
 
+def cold_signatures(build, rng, count):
+    """Random signatures spread over the classes of 5 bytes or more."""
+    classes = [c for c, size in enumerate(build.class_lengths) if size >= 5]
+    alphabet = bytes(b for b in range(256) if b != ord("."))
+    signatures = []
+    for index in range(count):
+        class_index = classes[index % len(classes)]
+        size = build.class_lengths[class_index]
+        data = bytes(rng.choice(alphabet) for _ in range(size + rng.randrange(6)))
+        signatures.append(Signature(index, data, class_index=class_index, record=index))
+    return signatures
+
+
+def miss_traffic(env, rng, signatures):
+    """One-beat packets in runs of three, then a longer packet with one cold match."""
+    width = env.build.beat_bytes
+    for signature in signatures:
+        for _ in range(3):
+            env.send(env.traffic.beats(rng.randbytes(width)))
+        beats = rng.randint(12, 20)
+        tail = rng.randrange(width)
+        head = beats * width - len(signature.data) - tail
+        env.send(env.traffic.beats(rng.randbytes(head) + signature.data + rng.randbytes(tail)))
+
+
+async def watch_fills(env, cycles):
+    """Cycle of every record fill request."""
+    dut = env.dut
+    edge = RisingEdge(dut.clk)
+    while True:
+        await edge
+        if (int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value)
+                and int(dut.m_axi_arid.value) < 32):
+            cycles.append(env.cycle)
+
+
+def peak_in_window(cycles, window):
+    peak = 0
+    first = 0
+    for last, cycle in enumerate(cycles):
+        while cycle - cycles[first] >= window:
+            first += 1
+        peak = max(peak, last - first + 1)
+    return peak
+
+
 async def latency(dut, misses):
     wall = time.time()
     rng = random.Random(cocotb.RANDOM_SEED + 12)
-    dram = 250
-    count = 600 if misses else 48
-    signatures = latency_signatures(build_of(dut), rng, count)
+    dram = LATENCY_DRAM
+    build = build_of(dut)
+    if misses:
+        signatures = cold_signatures(build, rng, LATENCY_PACKETS // 4 + 1)
+    else:
+        signatures = latency_signatures(build, rng, 48)
     env = await start(dut, signatures, input_pause=0.0, output_pause=0.0, latency=dram)
     env.saturate = True
+    width = build.beat_bytes
 
     if not misses:
         for signature in signatures:
             env.send(env.traffic.beats(b"." + signature.data + b"."))
         await finish(env, counters=False)
+
     # One packet alone gives the pipeline latency without queueing
-    env.send(env.traffic.beats(signatures[0].data[-env.build.beat_bytes:]))
+    alone = signatures[0].data if misses else signatures[0].data[-width:]
+    env.send(env.traffic.beats(alone))
     await finish(env, counters=False)
     isolated = env.latencies()[-1]
 
     before = await env.counters(("CACHE_MISSES", "RECORDS_FETCHED"))
     first = len(env.done)
-    latency_traffic(env, rng, signatures, 1200)
+    fills = []
+    valid_start = env.valid_cycles
+    if misses:
+        monitor = cocotb.start_soon(watch_fills(env, fills))
+        miss_traffic(env, rng, signatures[1:])
+    else:
+        latency_traffic(env, rng, signatures, LATENCY_PACKETS)
     await finish(env, counters=False)
+    if misses:
+        monitor.cancel()
     after = await env.counters(("CACHE_MISSES", "RECORDS_FETCHED"))
+
     measured = env.latencies()[first:]
     worst = max(measured)
-    width = env.build.beat_bytes
-    single = [slot.report_cycle - slot.last_cycle for slot in env.done[first:]
+    slots = env.done[first:]
+    single = [slot.report_cycle - slot.last_cycle for slot in slots
               if len(slot.expected.payload) <= width]
     new_misses = after["CACHE_MISSES"] - before["CACHE_MISSES"]
     fetched = after["RECORDS_FETCHED"] - before["RECORDS_FETCHED"]
     bound = LATENCY_HIT + (2 * dram if misses else 0)
-    print(f"LATENCY build={env.build.name} cache={'miss' if misses else 'hit'} "
-          f"max={worst} mean={sum(measured) / len(measured):.1f} min={min(measured)} "
-          f"isolated={isolated} over={sum(v > bound for v in measured)} bound={bound} "
-          f"max_one_beat={max(single)} "
-          f"packets={len(measured)} fetched={fetched} misses={new_misses} "
-          f"wall={time.time() - wall:.0f}s")
+    line = (f"LATENCY build={build.name} cache={'miss' if misses else 'hit'} "
+            f"max={worst} mean={sum(measured) / len(measured):.1f} min={min(measured)} "
+            f"isolated={isolated} over={sum(v > bound for v in measured)} bound={bound} "
+            f"max_one_beat={max(single)} "
+            f"packets={len(measured)} fetched={fetched} misses={new_misses}")
+    if misses:
+        span = slots[-1].last_cycle - slots[0].first_cycle + 1
+        valid = env.valid_cycles - valid_start
+        peak = peak_in_window(fills, dram)
+        capacity = FILLS_IN_FLIGHT[build.name]
+        lookups = sum(slot.expected.lookups for slot in slots)
+        line += (f" input_cycles={span} input_valid={valid} model_lookups={lookups} "
+                 f"peak_fills={peak}/{dram} capacity={capacity}")
+    print(f"{line} wall={time.time() - wall:.0f}s")
+
     if not misses and new_misses:
         raise AssertionError(f"{new_misses} cache misses in the all-hit run")
-    if misses and not new_misses:
-        raise AssertionError("no cache misses in the miss run")
+    if misses:
+        if not new_misses:
+            raise AssertionError("no cache misses in the miss run")
+        if valid < span:
+            raise AssertionError(f"source valid in {valid} of {span} cycles")
+        if lookups != len(signatures) - 1:
+            raise AssertionError(f"{lookups} record lookups in the model for "
+                                 f"{len(signatures) - 1} cold matches")
+        if peak > capacity:
+            raise AssertionError(f"{peak} fills in {dram} cycles, beyond the {capacity} "
+                                 f"the figure applies to")
     if worst > bound:
         raise AssertionError(f"latency {worst} cycles above {bound}")
 
