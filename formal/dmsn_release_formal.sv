@@ -1,0 +1,395 @@
+// ============================================================================
+// dmsn_release_formal.sv : retire order, report and output order properties
+// ============================================================================
+
+module dmsn_release_formal
+  import dmsn_pkg::*;
+#(
+    parameter int RETIRE_BOUND = 4096,
+    parameter int REPORT_BOUND = 4096
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 tracker_release_valid,
+    input reorder_write_t       tracker_release_write,
+    input logic                 release_tracker_drain_valid,
+    input entry_t               release_tracker_drain_entry,
+    input logic           [2:0] release_tracker_drain_pair,
+    input logic                 release_tracker_free_valid,
+    input entry_t               release_tracker_free_entry,
+    input logic                 reorder_egress_report_valid,
+    input match_count_t         reorder_egress_report_count,
+    input logic                 reorder_egress_report_overflow,
+    input tag_t                 reorder_egress_report_tag,
+    input logic                 egress_reorder_report_done,
+    input logic                 m_axis_tvalid,
+    input logic                 m_axis_tready,
+    input logic                 m_axis_tlast,
+    input tuser_out_t           m_axis_tuser,
+    input logic                 head_pop,
+    input slot_index_t          head_slot,
+    input logic                 update_valid,
+    input logic                 update_report,
+    input logic           [1:0] report_ready,
+    input logic                 capture,
+    input tag_t                 capture_tag,
+    input tuser_in_t            capture_user,
+    input logic                 report_setup,
+    input tag_t                 head_tag
+);
+
+  localparam int SUM_BITS = MATCH_COUNT_BITS + 1;
+  localparam logic [SUM_BITS:0] SUM_CAP = (SUM_BITS + 1)'(REPORT_CAP);
+  localparam logic [SUM_BITS:0] SUM_SATURATED = (SUM_BITS + 1)'(REPORT_CAP + 1);
+  localparam int PAIR_BITS = 3;
+  localparam match_count_t CAP = match_count_t'(REPORT_CAP);
+  localparam int EXPECT_DEPTH = 4;
+  localparam int RETIRE_AGE_BITS = $clog2(RETIRE_BOUND + 1);
+  localparam int REPORT_AGE_BITS = $clog2(REPORT_BOUND + 1);
+  localparam logic [RETIRE_AGE_BITS-1:0] RETIRE_LIMIT = RETIRE_AGE_BITS'(RETIRE_BOUND);
+  localparam logic [REPORT_AGE_BITS-1:0] REPORT_LIMIT = REPORT_AGE_BITS'(REPORT_BOUND);
+
+  typedef struct packed {
+    tag_t         tag;
+    match_count_t count;
+    logic         overflow;
+  } expect_t;
+
+  // ==========================================================================
+  // Ghost slots, in slot order
+  // ==========================================================================
+
+  slot_index_t                        write_slot;
+  logic         [REORDER_ENTRIES-1:0] written_q;
+  match_count_t [REORDER_ENTRIES-1:0] slot_count_q;
+  logic         [REORDER_ENTRIES-1:0] slot_last_q;
+  tag_t         [REORDER_ENTRIES-1:0] slot_tag_q;
+  entry_t       [REORDER_ENTRIES-1:0] slot_entry_q;
+  slot_index_t                        retire_q;
+  match_count_t                       retire_count;
+  match_count_t                       retire_kept;
+
+  assign write_slot   = tracker_release_write.slot;
+  assign retire_count = slot_count_q[retire_q];
+  assign retire_kept  = (retire_count > CAP) ? CAP : retire_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      retire_q  <= '0;
+    end else begin
+      if (head_pop) begin
+        written_q[retire_q] <= 1'b0;
+        retire_q            <= retire_q + 1'b1;
+      end
+      if (tracker_release_valid) begin
+        written_q[write_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tracker_release_valid) begin
+      slot_count_q[write_slot] <= tracker_release_write.mark ? '0
+                                                             : tracker_release_write.match_count;
+      slot_last_q[write_slot] <= tracker_release_write.last;
+      slot_tag_q[write_slot] <= tracker_release_write.tag;
+      slot_entry_q[write_slot] <= tracker_release_write.entry;
+    end
+  end
+
+  // ==========================================================================
+  // Expected reports, summed over each packet's retired slots
+  // ==========================================================================
+
+  logic    [              SUM_BITS-1:0] sum_q;
+  logic                                 more_q;
+  logic    [                SUM_BITS:0] sum_next;
+  expect_t [          EXPECT_DEPTH-1:0] expect_q;
+  logic    [$clog2(EXPECT_DEPTH+1)-1:0] expect_count_q;
+  logic                                 expect_push;
+  expect_t                              expect_item;
+  logic    [$clog2(EXPECT_DEPTH+1)-1:0] expect_tail;
+
+  assign sum_next = {1'b0, sum_q} + (SUM_BITS + 1)'(retire_kept);
+  assign expect_push = head_pop && slot_last_q[retire_q];
+  assign expect_tail = egress_reorder_report_done ? expect_count_q - 1'b1 : expect_count_q;
+  always_comb begin
+    expect_item.tag = slot_tag_q[retire_q];
+    expect_item.count = (sum_next > SUM_CAP) ? CAP : match_count_t'(sum_next);
+    expect_item.overflow = more_q || (retire_count > CAP) || (sum_next > SUM_CAP);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q          <= '0;
+      more_q         <= 1'b0;
+      expect_count_q <= '0;
+    end else begin
+      if (head_pop) begin
+        if (slot_last_q[retire_q]) begin
+          sum_q  <= '0;
+          more_q <= 1'b0;
+        end else begin
+          sum_q  <= (sum_next > SUM_SATURATED) ? SUM_BITS'(SUM_SATURATED) : SUM_BITS'(sum_next);
+          more_q <= more_q || (retire_count > CAP);
+        end
+      end
+      if (expect_push && !egress_reorder_report_done) begin
+        expect_count_q <= expect_count_q + 1'b1;
+      end else if (!expect_push && egress_reorder_report_done) begin
+        expect_count_q <= expect_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (egress_reorder_report_done) begin
+      for (int i = 0; i < EXPECT_DEPTH - 1; i++) begin
+        expect_q[i] <= expect_q[i+1];
+      end
+    end
+    if (expect_push) begin
+      expect_q[expect_tail] <= expect_item;
+    end
+  end
+
+  // ==========================================================================
+  // Entries held for drain
+  // ==========================================================================
+
+  logic         [TRACKER_ENTRIES-1:0] owed_q;
+  entry_t                             head_entry_q;
+  match_count_t                       head_kept_q;
+  logic                               head_drains_q;
+  logic         [      PAIR_BITS-1:0] last_pair;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q        <= '0;
+      head_drains_q <= 1'b0;
+    end else begin
+      head_drains_q <= retire_count > match_count_t'(2);
+      if (release_tracker_free_valid) begin
+        owed_q[release_tracker_free_entry] <= 1'b0;
+      end
+      if (head_pop && (retire_count > match_count_t'(2))) begin
+        owed_q[slot_entry_q[retire_q]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_entry_q <= slot_entry_q[retire_q];
+    head_kept_q  <= retire_kept;
+  end
+
+  assign last_pair = PAIR_BITS'((head_kept_q - match_count_t'(1)) >> 1);
+
+  // ==========================================================================
+  // Output order
+  // ==========================================================================
+
+  logic [TAGS-1:0][TAG_BITS-1:0] packet_seq_q;
+  tag_t                          capture_next_q;
+  tag_t                          out_tag_q;
+  logic                          in_report_q;
+  logic                          out_pop;
+
+  assign out_pop = m_axis_tvalid && m_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_next_q <= '0;
+      out_tag_q      <= '0;
+      in_report_q    <= 1'b0;
+    end else begin
+      if (capture) begin
+        capture_next_q <= capture_next_q + 1'b1;
+      end
+      if (out_pop && m_axis_tlast) begin
+        out_tag_q   <= out_tag_q + 1'b1;
+        in_report_q <= 1'b0;
+      end else if (out_pop && m_axis_tuser.report) begin
+        in_report_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      packet_seq_q[capture_tag] <= capture_user.seq[TAG_BITS-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Property terms
+  // ==========================================================================
+
+  logic retire_ok;
+  logic write_ok;
+  logic report_ok;
+  logic report_slot_ok;
+  logic drain_ok;
+  logic free_ok;
+  logic capture_ok;
+  logic setup_ok;
+  logic beat_ok;
+
+  // Each slot is written once and retired once, in slot order
+  assign write_ok = !tracker_release_valid || !written_q[write_slot];
+  assign retire_ok = !head_pop || ((head_slot == retire_q) && written_q[retire_q]);
+
+  // Reports leave in packet order with every kept match counted
+  assign report_ok = !egress_reorder_report_done
+      || (reorder_egress_report_valid && (expect_count_q != '0)
+          && (reorder_egress_report_tag == expect_q[0].tag)
+          && (reorder_egress_report_count == expect_q[0].count)
+          && (reorder_egress_report_overflow == expect_q[0].overflow));
+
+  // A report slot waiting for egress is never written
+  assign report_slot_ok = !update_valid || !report_ready[update_report];
+
+  // Drains ask only for the head's later pairs, and each held entry is freed once
+  assign drain_ok = !release_tracker_drain_valid
+      || (head_drains_q && (release_tracker_drain_entry == head_entry_q)
+          && (release_tracker_drain_pair != '0) && (release_tracker_drain_pair <= last_pair));
+  assign free_ok = !release_tracker_free_valid || owed_q[release_tracker_free_entry];
+
+  // Packets are captured in tag order and get their own report
+  assign capture_ok = !capture || (capture_tag == capture_next_q);
+  assign setup_ok = !report_setup || (reorder_egress_report_tag == head_tag);
+
+  // Every beat belongs to the oldest packet, and payload never follows report
+  assign beat_ok = !m_axis_tvalid
+      || ((m_axis_tuser.fields.seq[TAG_BITS-1:0] == packet_seq_q[out_tag_q])
+          && !(in_report_q && !m_axis_tuser.report)
+          && !(m_axis_tlast && !m_axis_tuser.report));
+
+  // ==========================================================================
+  // Progress
+  // ==========================================================================
+
+  logic                       head_waiting;
+  logic [RETIRE_AGE_BITS-1:0] retire_age_q;
+  logic [REPORT_AGE_BITS-1:0] report_age_q;
+
+  assign head_waiting = written_q[retire_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_age_q <= '0;
+      report_age_q <= '0;
+    end else begin
+      if (head_waiting && !head_pop) begin
+        retire_age_q <= (retire_age_q == RETIRE_LIMIT) ? retire_age_q : retire_age_q + 1'b1;
+      end else begin
+        retire_age_q <= '0;
+      end
+      if ((expect_count_q != '0) && !(out_pop && m_axis_tlast)) begin
+        report_age_q <= (report_age_q == REPORT_LIMIT) ? report_age_q : report_age_q + 1'b1;
+      end else begin
+        report_age_q <= '0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+
+  // ==========================================================================
+  // Assertions, formal
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      release_write_once : assert (write_ok);
+      release_retire_order : assert (retire_ok);
+      release_report_order : assert (report_ok);
+      release_report_slot : assert (report_slot_ok);
+      release_drain_owned : assert (drain_ok);
+      release_free_once : assert (free_ok);
+      release_capture_order : assert (capture_ok);
+      release_report_packet : assert (setup_ok);
+      release_beat_order : assert (beat_ok);
+`ifdef DMSN_FORMAL_PROGRESS
+      release_retire_progress : assert (retire_age_q < RETIRE_LIMIT);
+      release_report_progress : assert (report_age_q < REPORT_LIMIT);
+`endif
+    end
+  end
+`else
+
+  // ==========================================================================
+  // Assertions, simulation
+  // ==========================================================================
+
+  release_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) write_ok);
+
+  release_retire_order :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_ok);
+
+  release_report_order :
+  assert property (@(posedge clk) disable iff (!rst_n) report_ok);
+
+  release_report_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) report_slot_ok);
+
+  release_drain_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_ok);
+
+  release_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) free_ok);
+
+  release_capture_order :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_ok);
+
+  release_report_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_ok);
+
+  release_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ok);
+
+  release_retire_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_waiting |-> ##[0:RETIRE_BOUND-1] head_pop);
+
+  release_report_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (expect_count_q != '0) |-> ##[0:REPORT_BOUND-1] (out_pop && m_axis_tlast));
+`endif
+
+endmodule
+
+`ifndef FORMAL
+bind dmsn_release dmsn_release_formal u_release_formal (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .tracker_release_valid         (tracker_release_valid),
+    .tracker_release_write         (tracker_release_write),
+    .release_tracker_drain_valid   (release_tracker_drain_valid),
+    .release_tracker_drain_entry   (release_tracker_drain_entry),
+    .release_tracker_drain_pair    (release_tracker_drain_pair),
+    .release_tracker_free_valid    (release_tracker_free_valid),
+    .release_tracker_free_entry    (release_tracker_free_entry),
+    .reorder_egress_report_valid   (reorder_egress_report_valid),
+    .reorder_egress_report_count   (reorder_egress_report_count),
+    .reorder_egress_report_overflow(reorder_egress_report_overflow),
+    .reorder_egress_report_tag     (reorder_egress_report_tag),
+    .egress_reorder_report_done    (egress_reorder_report_done),
+    .m_axis_tvalid                 (m_axis_tvalid),
+    .m_axis_tready                 (m_axis_tready),
+    .m_axis_tlast                  (m_axis_tlast),
+    .m_axis_tuser                  (m_axis_tuser),
+    .head_pop                      (u_reorder.head_pop),
+    .head_slot                     (u_reorder.head.slot),
+    .update_valid                  (u_reorder.update_valid),
+    .update_report                 (u_reorder.update_report_q),
+    .report_ready                  (u_reorder.report_ready_q),
+    .capture                       (u_egress.capture),
+    .capture_tag                   (u_egress.info_tag_q),
+    .capture_user                  (history_release_info.info.user),
+    .report_setup                  (u_egress.report_setup),
+    .head_tag                      (u_egress.head_tag_q)
+);
+`endif

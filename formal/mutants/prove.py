@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+# ============================================================================
+# prove.py : equivalence proofs of surviving mutants
+# ============================================================================
+"""Prove mutants equivalent to the original RTL with eqy.
+
+Each mutant is applied to a copy of its file under build/mutants-eqy/mN,
+which the gate side of formal/mutants/mN.eqy reads. The sources are left
+untouched.
+"""
+
+import argparse
+import os
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "scripts"))
+
+import mutants  # noqa: E402
+
+
+def mutated_copy(row):
+    source = ROOT / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        raise SystemExit(f"mutant {row['id']}: line gone from {row['file']}")
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    folder = ROOT / "build" / "mutants-eqy" / f"m{row['id']}"
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / source.name).write_text("".join(lines))
+    return folder
+
+
+def prove(row, jobs):
+    config = ROOT / "formal" / "mutants" / f"m{row['id']}.eqy"
+    if not config.exists():
+        return "no eqy file"
+    folder = mutated_copy(row)
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(folder / "work"),
+                             str(config)], cwd=ROOT, capture_output=True, text=True)
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and (folder / "work" / "PASS").exists():
+        return "equivalent"
+    return f"not proved (see {folder.relative_to(ROOT)}/eqy.log)"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("ids", nargs="+")
+    arguments = parser.parse_args()
+    rows = {row["id"]: row for row in mutants.read_table()}
+    failed = 0
+    for mutant in arguments.ids:
+        if mutant not in rows:
+            raise SystemExit(f"mutant {mutant} is not in the table")
+        outcome = prove(rows[mutant], arguments.jobs)
+        print(f"{mutant:>3} {rows[mutant]['file']}:{rows[mutant]['line']} {outcome}")
+        failed += outcome != "equivalent"
+    print(f"{len(arguments.ids) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
