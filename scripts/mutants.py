@@ -144,10 +144,18 @@ def draw(arguments):
 def apply(row, folder):
     shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
     path = folder / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
+
+    # A line moved by edits elsewhere in the file is found near its old place
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        nearby = [place for place in range(max(0, index - 40), min(len(lines), index + 41))
+                  if lines[place].strip() == row["old"]]
+        if len(nearby) != 1:
+            return False
+        index = nearby[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -160,15 +168,17 @@ def run_one(row):
     if not apply(row, folder):
         return row, "line gone"
     try:
-        subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"], cwd=folder,
-                       capture_output=True, text=True, timeout=900)
+        outcome = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
+                                 cwd=folder, capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return row, "survived (wall-clock time-out)"
     results = folder / "build" / "test" / row["test"] / "results.xml"
     if not results.exists():
         return row, "no build"
-    text = results.read_text()
-    if "<failure" in text or "<error" in text:
+
+    # The test target fails on a failed case or on a simulator error such as
+    # a failed assertion, and either is a kill
+    if outcome.returncode != 0:
         return row, "killed"
     return row, "survived"
 
@@ -179,13 +189,18 @@ def run(arguments):
     if not rows:
         print("no mutants to run")
         return 1
+    rows = [row for row in rows if row["id"] not in arguments.equivalent]
+    for row_id in arguments.equivalent:
+        print(f"{row_id:>3} proved equivalent (formal/mutants/prove.py)")
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         for row, outcome in pool.map(run_one, rows):
-            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {outcome}")
-            if outcome != "killed" and row["id"] not in arguments.waived:
+            waived = " (waived)" if row["id"] in arguments.waived else ""
+            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
+                  f"{outcome}{waived}")
+            if outcome != "killed" and not waived:
                 survivors += 1
-    print(f"{len(rows) - survivors} passed, {survivors} failed")
+    print(f"{len(rows) + len(arguments.equivalent) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
 
 
@@ -198,6 +213,7 @@ def main():
     running = commands.add_parser("run")
     running.add_argument("--jobs", type=int, default=4)
     running.add_argument("--waived", nargs="*", default=[])
+    running.add_argument("--equivalent", nargs="*", default=[])
     running.add_argument("units", nargs="*")
     arguments = parser.parse_args()
     if arguments.command == "draw":

@@ -5,10 +5,10 @@
 import collections
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from dmsn_filter_model import build_of
-from dmsn_tb import reset, rng, start_clock, watchdog
+from dmsn_tb import CLOCK_NS, reset, rng, start_clock, watchdog
 
 BEATS = 3000
 
@@ -69,3 +69,49 @@ async def random_windows(dut):
     assert len(latencies) == 1, f"latency varies: {sorted(latencies)}"
     dut._log.info("checked %d beats, latency %d cycles", checked, latencies.pop())
     assert checked > BEATS // 2
+
+
+# ============================================================================
+# Idle after reset
+# ============================================================================
+
+RESET_ROUNDS = 20
+IDLE_CYCLES = 8
+
+
+@cocotb.test()
+async def idle_after_reset(dut):
+    start_clock(dut.clk)
+    cocotb.start_soon(watchdog(dut.clk, RESET_ROUNDS * 60))
+    random = rng(1)
+    beat_width = len(dut.window_hash_beat)
+    mask_width = len(dut.window_hash_window_valid)
+
+    for round_index in range(RESET_ROUNDS):
+        # Random traffic leaves the pipeline registers in a random state
+        for _ in range(random.randrange(1, 12)):
+            await FallingEdge(dut.clk)
+            dut.window_hash_valid.value = int(random.random() < 0.7)
+            dut.window_hash_beat.value = random.getrandbits(beat_width)
+            dut.window_hash_window_valid.value = random.getrandbits(mask_width)
+
+        # Reset lands mid-cycle, with the input idle from then on
+        await Timer(random.randrange(1, 20) * CLOCK_NS / 20, unit="ns")
+        dut.rst_n.value = 0
+        dut.window_hash_valid.value = 0
+        for _ in range(random.randrange(1, 4)):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert not int(dut.hash_bloom_valid.value), \
+                f"round {round_index}: output valid during reset"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+        for cycle in range(IDLE_CYCLES):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert not int(dut.hash_bloom_valid.value), \
+                f"round {round_index}: output valid {cycle + 1} cycles after reset"
+            await FallingEdge(dut.clk)
+            dut.window_hash_beat.value = random.getrandbits(beat_width)
+            dut.window_hash_window_valid.value = random.getrandbits(mask_width)

@@ -1,0 +1,218 @@
+==================================
+Damson-DPI Mutant Table
+==================================
+
+.. sectnum::
+
+The mutant table (``dv/mutants.tsv``) holds deliberate test bugs. Each row is
+a one-line fault in the RTL, planted to check that the unit test named in the
+row notices it. A mutant is never applied to the sources. The runner copies
+the repository to ``build/mutants/mN``, replaces the line in the copy and runs
+``make test-<test>`` there. The mutant is killed when a test case of that run
+fails, and the testbench's cycle watchdog counts as a failing test case. A
+copy that does not build, or a run stopped by the wall-clock time-out of 900 s,
+is not a kill.
+
+Table Format
+============
+
+The table is tab-separated, with two comment lines before the header. The
+table gives the columns.
+
+======== ================================================================
+Column   Contents
+======== ================================================================
+id       Mutant number, never reused
+unit     Unit whose file list the line was drawn from
+file     Source file, relative to the repository
+line     Line number in the file
+kind     ``control`` or ``data``
+old      Original line, without indentation
+new      Mutated line, without indentation
+test     Registered test that must kill the mutant
+======== ================================================================
+
+Rows are only added, and never edited. A row leaves the table only when its
+copy does not build or its line is gone from the file. Mutant 14 was removed
+because its copy does not build.
+
+Drawing
+=======
+
+Lines are drawn by ``scripts/mutants.py draw`` from the synthesis files of a
+unit (``rtl/*/dmsn_<unit>.f``). A line is a candidate when it is not a
+comment, declaration, port connection or assertion, does not name the reset
+input, and an operator of the fixed list in ``scripts/mutants.py`` applies to
+it (for example ``&&`` to ``||``, ``<`` to ``<=`` or ``1'b0`` to ``1'b1``).
+The first operator of the list that matches is applied, and the arrow of a
+nonblocking assignment is never mutated. A candidate whose text names a handshake or state word (valid,
+ready, count, state and the like) is of kind ``control``, and every other
+candidate is of kind ``data``.
+
+The candidates of a unit are ordered by ``shuf`` fed a fixed random source,
+built from the seed (20261220 unless ``--seed`` is given) plus the next free
+id, so a draw from the same sources gives the same rows. Half of each unit's
+count, rounded up, is taken from control lines and the rest from data lines.
+Lines already in the table are skipped. Later draws add rows with
+``python3 scripts/mutants.py draw unit:count:test ...``.
+
+The table gives the draws that make up the table.
+
+===================================================== =========== ============
+Draw                                                  Ids         Rows
+===================================================== =========== ============
+First draw                                            1 to 27     26
+``cache:3:cache axi_read:1:axi_read``                 28 to 31    4
+===================================================== =========== ============
+
+Running
+=======
+
+Every row is run with ``make mutants``, which calls
+``python3 scripts/mutants.py run --jobs $(JOBS) --waived $(MUTANT_WAIVED)``.
+A subset runs with ``python3 scripts/mutants.py run --jobs 6 unit ...``. The
+runner prints one line per row and closes with a count in which a killed or
+waived row passes and every other row fails. It exits non-zero when a row
+fails.
+
+The runner reads only the test's results file. A checker assertion that
+fires in the simulator log, with no test case failing, is not counted as a
+kill by the runner, although ``make test-<test>`` reports it.
+
+A surviving mutant must be killed by a new test case or proved equivalent to
+the original RTL. At most two rows of the whole table may be waived, each with
+a written reason in section `Waivers`_, and their ids are held in
+``MUTANT_WAIVED`` in the Makefile. The runner has no list of proved
+equivalents, so rows 6, 7 and 15 are printed as survivors and counted as
+failed, and ``make mutants`` exits non-zero on them. They are closed by the
+proofs of section `Equivalence Proofs`_.
+
+Results
+=======
+
+The first run was made before the table was committed, and mutants 6, 7, 8,
+11, 15 and 16 survived it. A test case was then added for mutant 8, and
+mutants 6, 7 and 15 were proved equivalent.
+
+The latest run covered all 30 rows on the committed RTL with the new hash test
+case, on 8 parallel copies. It took 4 min 0 s of wall-clock time. The table
+gives each row's outcome.
+
+==== ========== ===================================== ==============================
+Id   Test       Line                                  Outcome
+==== ========== ===================================== ==============================
+1    ingress    ``front/dmsn_flow_context.sv:248``    Killed
+2    ingress    ``front/dmsn_ingress.sv:196``         Killed
+3    ingress    ``front/dmsn_ingress.sv:135``         Killed
+4    ingress    ``front/dmsn_flow_context.sv:198``    Killed
+5    window     ``front/dmsn_window.sv:47``           Killed
+6    window     ``front/dmsn_window.sv:60``           Equivalent, proved
+7    hash       ``front/dmsn_hash.sv:84``             Equivalent, proved
+8    hash       ``front/dmsn_hash.sv:63``             Killed (``idle_after_reset``)
+9    bloom      ``front/dmsn_bloom_write.sv:160``     Killed
+10   bloom      ``front/dmsn_bloom_write.sv:155``     Killed
+11   bloom      ``front/dmsn_bloom.sv:191``           Waived
+12   collector  ``front/dmsn_collector.sv:115``       Killed
+13   collector  ``front/dmsn_collector.sv:200``       Killed
+15   history    ``back/dmsn_history.sv:103``          Equivalent, proved
+16   history    ``back/dmsn_history.sv:296``          Waived
+17   tracker    ``back/dmsn_tracker_entries.sv:471``  Killed
+18   tracker    ``back/dmsn_tracker.sv:167``          Killed
+19   tracker    ``back/dmsn_tracker.sv:225``          Killed
+20   compare    ``back/dmsn_compare.sv:301``          Killed
+21   compare    ``back/dmsn_compare.sv:94``           Killed
+22   release    ``back/dmsn_reorder.sv:334``          Killed
+23   release    ``back/dmsn_reorder.sv:219``          Killed
+24   release    ``back/dmsn_egress.sv:268``           Killed
+25   command    ``control/dmsn_command_fetch.sv:79``  Killed
+26   command    ``control/dmsn_command_fetch.sv:200`` Killed
+27   regs       ``control/dmsn_regs.sv:419``          Killed
+28   cache      ``back/dmsn_cache.sv:562``            Killed
+29   cache      ``back/dmsn_cache.sv:340``            Killed
+30   cache      ``back/dmsn_cache.sv:529``            Killed
+31   axi_read   ``control/dmsn_axi_read.sv:132``      Killed
+==== ========== ===================================== ==============================
+
+The file paths in the table are relative to ``rtl/``. The runner's closing
+line was ``27 passed, 3 failed``, the three being the proved rows 6, 7 and 15.
+
+Mutant 8 sets the reset value of the hash unit's first valid stage, so the
+output valid rises for one cycle after every reset. The hash test case
+``idle_after_reset`` kills it. It runs random traffic to leave the pipeline in
+a random state, asserts reset at a random point of the cycle, and checks that
+``hash_bloom_valid`` stays low during reset and for 8 cycles after it while
+the input valid is low and the other inputs are random, over 20 rounds.
+
+Equivalence Proofs
+==================
+
+Mutants 6, 7 and 15 raise a loop bound from ``<`` to ``<=``. The extra
+iteration writes an index past the end of its array, and that write is
+dropped. Its reads past the end feed only that write. Each is proved
+equivalent to the original module with eqy, Yosys and ``read_slang`` on the
+layout build, with
+
+::
+
+  python3 formal/mutants/prove.py 6 7 15
+
+The script applies the row to a copy of the file under
+``build/mutants-eqy/mN``, runs eqy with ``formal/mutants/mN.eqy`` and counts a
+row as proved only when eqy ends in PASS. Gold is the original module and gate
+the mutated copy. Every partition is tried with the SAT strategy (depth 2,
+20 s timeout) first, and a partition that it leaves undecided goes to PDR,
+because two identical wide shifters can stall the SAT solver. In mutant 15
+the history window shifter was the one partition left to PDR. A scratch run
+with the same reads on mutant 5, which the window test kills, failed on the
+window history register, so the flow does see a one-line change. The table
+gives the proofs, run with 8 eqy jobs.
+
+==== ================= ============================ ========== ====== ==========
+Id   Module            Configuration                Partitions Result Time
+==== ================= ============================ ========== ====== ==========
+6    ``dmsn_window``   ``formal/mutants/m6.eqy``    141        PASS   9 s
+7    ``dmsn_hash``     ``formal/mutants/m7.eqy``    534        PASS   1 min 56 s
+15   ``dmsn_history``  ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
+==== ================= ============================ ========== ====== ==========
+
+Waivers
+=======
+
+Two rows are waived (``MUTANT_WAIVED ?= 11 16``). The table gives the
+reasons.
+
+==== ==============================================================================
+Id   Reason
+==== ==============================================================================
+11   The mutant enables a filter copy's read port whenever the stage-1 beat is
+     valid or the port had a probe, so the RAMs are read for probes that no
+     class needs. A port's read data reaches ``bloom_collector_hit`` only through
+     the classes mapped to that filter, and the hit of each is masked by its own
+     window valid bit. The original reads a port exactly when one of those bits
+     is set, and the output registers load only for a valid beat, so no port
+     value changes and only RAM read power rises. No port-level test can see
+     it. A partitioned eqy proof cannot show it either, because the masked read
+     data are state held across idle cycles.
+16   The mutant resets the beat read valid of the history buffer to 1, so
+     ``history_release_read_data`` loads once from the release copy after reset
+     with no read in flight. A beat read's data is defined only
+     ``HISTORY_BEAT_LATENCY`` cycles after the read (Damson-DPI
+     Microarchitecture, section 3, History buffer), and every read loads the
+     register again by then, so the port differs only in a value the interface
+     leaves undefined.
+==== ==============================================================================
+
+Files
+=====
+
+The table lists the files of the mutant flow.
+
+================================ ====================================================
+File                             Contents
+================================ ====================================================
+``dv/mutants.tsv``               Mutant table
+``scripts/mutants.py``           Drawing and running, operator list
+``formal/mutants/prove.py``      Mutated copies and eqy runs of proved rows
+``formal/mutants/mN.eqy``        Gold and gate reads and strategies of mutant N
+``dv/unit/hash/test_hash.py``    Hash test, including ``idle_after_reset``
+================================ ====================================================
