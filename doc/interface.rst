@@ -78,8 +78,8 @@ m_axi_rresp             in     2
 m_axi_rlast             in     1
 m_axi_rvalid            in     1
 m_axi_rready            out    1
-s_axil_aw*, w*, b*      AXI4-Lite write channels, 12-bit address, 32-bit data
-s_axil_ar*, r*          AXI4-Lite read channels
+s_axil_aw*, w*, b*      in/out 12, 32     AXI4-Lite write channels (address, data)
+s_axil_ar*, r*          in/out 12, 32     AXI4-Lite read channels (address, data)
 irq                     out    1         Level interrupt
 ======================= ====== ========= ==========================================
 

@@ -1,0 +1,97 @@
+======================
+Design Review Record
+======================
+
+.. sectnum::
+
+The architecture was reviewed before design work by reviewers who had taken
+no part in it and worked from the requirements and the plan alone. They
+worked concrete cases through the plan and recomputed its budgets. A second
+review of the plan followed with four more cases. Every case found is listed
+below with its severity, the fix now in the design, and the test or run that
+covers it.
+
+Findings
+========
+
+The table lists every finding.
+
+====== ============================================ ======== ============================================== ============================
+ID     Failing case                                 Severity Fix                                            Covered by
+====== ============================================ ======== ============================================== ============================
+DR-1   Signature "ZHELLOWORLD" and a segment that   serious  Each packet records its carried bytes, and     top_scan no_carry_reach and
+       starts "HELLOWORLD" with no carry. The                the comparator rejects a match that starts     short_carry_reach, compare
+       comparator read the byte before the                   before them
+       segment from whatever the history ring
+       held and reported a false match. The same
+       with a 5-byte carry and a 10-byte signature
+DR-2   Three records with one folded key were       serious  On-chip bucket table of 16 fingerprinted       tracker unit test, latency
+       read one DRAM round after another, and                slots read in parallel, entries freed on       miss figure (top_figures)
+       in-order retirement let a four-record walk            completion, reorder buffer in release
+       hold 155 of 128 tracker entries
+DR-3   Class-16 "...HTTP/1.1" and class-8           serious  The class enters the bucket hash, and the      top_scan nested_classes
+       "HTTP/1.1" share a bucket, so candidates              comparator skips a record of another class
+       of both classes match both records and                without error
+       each is reported twice
+DR-4   Back-to-back packets whose candidates all    serious  Ingress withholds input cycles for the         top_figures latency_hit
+       hit send more beats out than in, and the              report beats (see DR-18)
+       backlog breaks the 48-cycle latency after
+       about 16 packets
+DR-5   A stream packet's first beat opens the tail  serious  Ingress reserves two lines at a first beat     ingress unit test, history
+       line and a payload line, but only one free            and counts lines reserved by accepted beats    held full
+       line was checked, so a live line could be             not yet written
+       overwritten
+DR-6   Payload of "a" with case-sensitive "aa" and  serious  Case-sensitive slots hold the exact            top_figures adversarial and
+       case-insensitive "AA": each candidate needs           fingerprint, and two record lanes share one    top_figures_large
+       two records, so one lane retires 0.5                  history window
+       candidates a cycle
+DR-7   The host starts the ring right after reset,  serious  The command engine starts only after the       top_reset ring_after_reset
+       an ADD links a bucket that the                        sweep, and register writes made during it
+       initialization sweep then clears                      are stored
+DR-8   CUR_GEN reaches all ones, every live record  serious  64-bit generations, and all ones is refused    top_command
+       then fails ``g < delete_gen`` and no later            as a commit                                    refused_generation
+       commit is accepted
+DR-9   A 9,216-byte packet in a build whose         serious  The largest packet is checked against the      top_errors oversize_packet
+       history is smaller waits for lines that               history size at elaboration, and a longer
+       only its own report frees, and the block              packet is cut with the oversize flag
+       hangs
+DR-10  The line-rate budget counted only false      serious  Fingerprinted slots resolve false              top_figures line_rate,
+       candidates, while 2,048 two-byte keys                 candidates on chip, and the line-rate          top_line_rate_large
+       truly match 3.9% of positions and a long-             workload is defined with few short keys
+       class-heavy mix raises false candidates
+DR-11  Occupancy was budgeted from the mean walk,   serious  Entries free on completion, and the buffers    top_figures
+       not the slowest                                       are sized for 400-cycle DRAM delay             line_rate_out_of_order
+DR-12  Output is in order, so a packet behind one   serious  The 48-cycle figure is measured with every     top_figures latency_hit and
+       waiting on DRAM cannot leave within 48                record in the cache, the DRAM figure covers    latency_miss
+       cycles                                                packets behind a miss
+DR-13  Filter RAM count ignored that two read       serious  2,376 macros of 64 x 64 in the large build     Not yet covered: no
+       ports need two 1R1W macros                            and 648 in the small                           synthesis run is recorded
+DR-14  The update order was stated twice (filter    minor    Filter bits are set only after the record      command checker assertion
+       bits then record, and bits only after the             is linked                                      in the command unit test
+       link)
+DR-15  12,000 of 16,384 signatures are 16 bytes or  serious  A signature may take any class no longer       top_figures
+       longer. With one fixed class per length               than itself and software picks the least       line_rate_long_signatures
+       they all land in class 16, kn/m reaches               loaded one
+       2.93, the false-positive rate 0.64, and
+       input falls to about 5% of line rate
+DR-16  ADD of a class-8 signature right after a     serious  SWAP completes only when ingress uses the      command unit test,
+       SWAP of class 8, during a 9,216-byte                  new map and the front pipeline has drained,    top_command add_after_swap
+       packet, set bits only in the old filter, so           and later descriptors wait for it
+       later packets miss the signature
+DR-17  Twenty signatures sharing their last 16      serious  Overflow records live in on-chip extension     top_errors extension_chain
+       bytes overflow the 16 slots. A DRAM chain             rows of 16 slots, so all agreeing records      and chain_limit
+       fetched them one round at a time (about               are fetched in one DRAM round
+       1,250 cycles against 48 + 500), and past
+       CHAIN_LIMIT they were never compared
+DR-18  Continuous one-beat packets with no          serious  The input withholds the header beats when it   top_figures latency_hit and
+       candidates: ingress charged for a report              accepts a packet's last beat and charges only  top_figures_large
+       only when it was sent, about 32 cycles                the further report beats later
+       later, so 32 packets queued and each took
+       about 63 cycles
+====== ============================================ ======== ============================================== ============================
+
+The plan left the exact report packing, the handling of input protocol faults
+and the timing of register writes against packets in flight to the
+specification, which now states them (Interface Specification, sections 3,
+5 and 12).
+
