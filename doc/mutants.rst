@@ -61,41 +61,43 @@ The table gives the draws that make up the table.
 ===================================================== =========== ============
 Draw                                                  Ids         Rows
 ===================================================== =========== ============
-First draw                                            1 to 27     26
+First draw                                            1 to 27     25
 ``cache:3:cache axi_read:1:axi_read``                 28 to 31    4
+``collector:1:collector``                             32          1
 ===================================================== =========== ============
 
 Running
 =======
 
 Every row is run with ``make mutants``, which calls
-``python3 scripts/mutants.py run --jobs $(JOBS) --waived $(MUTANT_WAIVED)``.
-A subset runs with ``python3 scripts/mutants.py run --jobs 6 unit ...``. The
-runner prints one line per row and closes with a count in which a killed or
-waived row passes and every other row fails. It exits non-zero when a row
-fails.
-
-The runner reads only the test's results file. A checker assertion that
-fires in the simulator log, with no test case failing, is not counted as a
-kill by the runner, although ``make test-<test>`` reports it.
+``python3 scripts/mutants.py run`` with the waived rows (``MUTANT_WAIVED``)
+and the rows proved equivalent (``MUTANT_EQUIVALENT``) from the Makefile. A
+subset runs with ``python3 scripts/mutants.py run --jobs 6 unit ...``. A row
+is killed when its ``make test-<test>`` target fails, which it does on a
+failed test case and on a simulator error such as a failed checker
+assertion. A row whose copy does not build, or whose line is no longer in its
+file, is reported as such and counts as failed until it leaves the table. The
+runner prints one line per row and closes with a count in which a killed,
+waived or proved row passes. It exits non-zero when a row fails.
 
 A surviving mutant must be killed by a new test case or proved equivalent to
 the original RTL. At most two rows of the whole table may be waived, each with
-a written reason in section `Waivers`_, and their ids are held in
-``MUTANT_WAIVED`` in the Makefile. The runner has no list of proved
-equivalents, so rows 6, 7 and 15 are printed as survivors and counted as
-failed, and ``make mutants`` exits non-zero on them. They are closed by the
-proofs of section `Equivalence Proofs`_.
+a written reason in section `Waivers`_. The proofs of section
+`Equivalence Proofs`_ are not rerun by ``make mutants``, because they take
+about 14 minutes.
 
 Results
 =======
 
 The first run was made before the table was committed, and mutants 6, 7, 8,
 11, 15 and 16 survived it. A test case was then added for mutant 8, and
-mutants 6, 7 and 15 were proved equivalent.
+mutants 6, 7 and 15 were proved equivalent. Row 14 left the table because its
+copy does not build (it inverts an elaboration check). Row 13 left it because
+a later change to the collector removed its line, and row 32 was drawn in its
+place.
 
-The latest run covered all 30 rows on the committed RTL with the new hash test
-case, on 8 parallel copies. It took 4 min 0 s of wall-clock time. The table
+The latest ``make mutants`` run covered the 30 rows on 8 parallel copies in
+3 min 13 s of wall-clock time (row 32 was run alone afterwards). The table
 gives each row's outcome.
 
 ==== ========== ===================================== ==============================
@@ -113,7 +115,6 @@ Id   Test       Line                                  Outcome
 10   bloom      ``front/dmsn_bloom_write.sv:155``     Killed
 11   bloom      ``front/dmsn_bloom.sv:191``           Waived
 12   collector  ``front/dmsn_collector.sv:115``       Killed
-13   collector  ``front/dmsn_collector.sv:200``       Killed
 15   history    ``back/dmsn_history.sv:103``          Equivalent, proved
 16   history    ``back/dmsn_history.sv:296``          Waived
 17   tracker    ``back/dmsn_tracker_entries.sv:471``  Killed
@@ -131,10 +132,10 @@ Id   Test       Line                                  Outcome
 29   cache      ``back/dmsn_cache.sv:340``            Killed
 30   cache      ``back/dmsn_cache.sv:529``            Killed
 31   axi_read   ``control/dmsn_axi_read.sv:132``      Killed
+32   collector  ``front/dmsn_collector.sv:114``       Killed
 ==== ========== ===================================== ==============================
 
-The file paths in the table are relative to ``rtl/``. The runner's closing
-line was ``27 passed, 3 failed``, the three being the proved rows 6, 7 and 15.
+The file paths in the table are relative to ``rtl/``.
 
 Mutant 8 sets the reset value of the hash unit's first valid stage, so the
 output valid rises for one cycle after every reset. The hash test case
