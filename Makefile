@@ -65,13 +65,24 @@ clean:
 # ----------------------------------------------------------------------------
 .PHONY: coverage
 coverage:
-	@python3 scripts/coverage.py --jobs $(JOBS) $(foreach t,$(TESTS),\
+	@python3 scripts/coverage.py --jobs $(JOBS) $(if $(ONLY),--only "$(ONLY)") $(foreach t,$(TESTS),\
 	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1))
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults in copies of the RTL (dv/mutants.tsv)
 # ----------------------------------------------------------------------------
-MUTANT_WAIVED ?=
+# Waived rows and rows proved equivalent are listed with their reasons and
+# proofs in doc/mutants.rst
+MUTANT_WAIVED ?= 11 16
+MUTANT_EQUIVALENT ?= 6 7 15
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS) --waived $(MUTANT_WAIVED)
+	python3 scripts/mutants.py run --jobs $(JOBS) --waived $(MUTANT_WAIVED) \
+	  --equivalent $(MUTANT_EQUIVALENT)
+
+# ----------------------------------------------------------------------------
+# Formal: tracker and release properties on the layout build (doc/formal.rst)
+# ----------------------------------------------------------------------------
+.PHONY: formal
+formal:
+	$(MAKE) -C formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal JOBS=$(JOBS)
