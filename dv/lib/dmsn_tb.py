@@ -51,3 +51,27 @@ def simulator_errors():
         raise AssertionError("simulator log not found, assertion results unknown")
     with open(path, errors="replace") as log:
         return sum(1 for line in log if pattern.search(line))
+
+
+class Layout:
+    """Packed struct with fields listed from the most significant down."""
+
+    def __init__(self, fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+        self.offsets = {}
+        position = self.width
+        for name, width in fields:
+            position -= width
+            self.offsets[name] = (position, width)
+
+    def pack(self, **values):
+        word = 0
+        for name, value in values.items():
+            position, width = self.offsets[name]
+            word |= (value & ((1 << width) - 1)) << position
+        return word
+
+    def unpack(self, word):
+        return {name: (word >> position) & ((1 << width) - 1)
+                for name, (position, width) in self.offsets.items()}

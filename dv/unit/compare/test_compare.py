@@ -7,7 +7,7 @@ import collections
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from dmsn_tb import reset, rng, start_clock, watchdog
+from dmsn_tb import Layout, reset, rng, start_clock, watchdog
 
 # ----------------------------------------------------------------------------
 # Small build figures and port layouts
@@ -21,30 +21,6 @@ LINE_BITS = 9
 WINDOW_LATENCY = 3
 LATENCY = 5
 ALL_ONES = (1 << 64) - 1
-
-
-class Layout:
-    """Packed struct with fields listed from the most significant down."""
-
-    def __init__(self, fields):
-        self.fields = fields
-        self.width = sum(width for _, width in fields)
-        self.offsets = {}
-        position = self.width
-        for name, width in fields:
-            position -= width
-            self.offsets[name] = (position, width)
-
-    def pack(self, **values):
-        word = 0
-        for name, value in values.items():
-            position, width = self.offsets[name]
-            word |= (value & ((1 << width) - 1)) << position
-        return word
-
-    def unpack(self, word):
-        return {name: (word >> position) & ((1 << width) - 1)
-                for name, (position, width) in self.offsets.items()}
 
 
 LOOKUP = Layout([("entry", ENTRY_BITS), ("tag", TAG_BITS), ("end_pos", 14),

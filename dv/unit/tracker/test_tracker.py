@@ -8,7 +8,7 @@ import dataclasses
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from dmsn_tb import reset, rng, start_clock, watchdog
+from dmsn_tb import Layout, reset, rng, start_clock, watchdog
 
 # ----------------------------------------------------------------------------
 # Small build figures and port layouts
@@ -31,29 +31,6 @@ COUNT_BUCKET_HITS = 5
 COUNT_RECORDS_FETCHED = 6
 COUNT_SCAN_ERRORS = 14
 CAUSE_SCAN_ERROR = 0
-
-
-class Layout:
-    """Packed struct with fields listed from the most significant down."""
-
-    def __init__(self, fields):
-        self.width = sum(width for _, width in fields)
-        self.offsets = {}
-        position = self.width
-        for name, width in fields:
-            position -= width
-            self.offsets[name] = (position, width)
-
-    def pack(self, **values):
-        word = 0
-        for name, value in values.items():
-            position, width = self.offsets[name]
-            word |= (value & ((1 << width) - 1)) << position
-        return word
-
-    def unpack(self, word):
-        return {name: (word >> position) & ((1 << width) - 1)
-                for name, (position, width) in self.offsets.items()}
 
 
 CANDIDATE = Layout([("mark", 1), ("last", 1), ("tag", TAG_BITS), ("end_pos", 14),
