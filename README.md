@@ -1,0 +1,114 @@
+# Damson-DPI
+
+Damson-DPI is a multi-string signature scanner for inline deep packet
+inspection, written in SystemVerilog. It scans 32 payload bytes per cycle
+(8 in the small build) against up to 16,384 literal signatures of 2 to 64
+bytes. A Bloom filter stage that never stalls raises candidates, and every
+candidate is verified exactly against signature records read from DRAM
+through a record cache. Matches are found across TCP segment boundaries, and
+signatures are added and deleted without a pause through generation-numbered
+updates.
+
+## Block diagram
+
+```
+ s_axis --> ingress --> window --> hash --> bloom --> collector --> tracker --> cache --> AXI read --> m_axi
+  (payload) | flow ctx                       ^          |            | bucket     |   record fills
+            |                                |          |            | table      v
+            v                                |          |            +------> compare <-- history
+         history ------------------------> release <---+  reorder writes            window reads
+                                              |
+ m_axis <---- payload, then report ----------+        command engine (ring reads, filter and
+                                                        bucket updates)   registers (s_axil, irq)
+```
+
+## Features
+
+- AXI4-Stream payload in and out (256-bit large build, 64-bit small build),
+  with flow index, TCP sequence number, stream flag, rule-group mask and
+  end-of-segment in tuser. Each packet is followed by a report record.
+- Eight suffix classes (2, 3, 4, 5, 6, 8, 12 and 16 bytes) plus a spare
+  filter for rebuilds. Each filter has eight 4,096-bit segments read by
+  eight H3 hashes, replicated so that every byte position of every beat is
+  probed in every class each cycle.
+- An on-chip bucket table of 16 fingerprinted slots per bucket, with
+  on-chip extension rows for overflow, so every agreeing record is fetched
+  in one DRAM round.
+- A 4-way record cache with two lookups per cycle, a merging miss table and
+  out-of-order fills, and two comparator lanes.
+- Exact or case-insensitive comparison with offset, depth, rule-group,
+  carried-byte and generation checks.
+- Flow contexts carry 63 bytes across segments. Sequence gaps scan without
+  carry and are flagged.
+- Reports in end-offset order, capped at 16 matches with an overflow flag,
+  and a first-match mode.
+- A descriptor ring for add, delete, unlink, rebuild, insert and swap, with
+  64-bit generations, and 64-bit counters read as a snapshot.
+
+## Builds
+
+| Build  | Bytes per beat | Flows | Tracker entries | Cached records | File list          | Top               |
+|--------|----------------|-------|-----------------|----------------|--------------------|-------------------|
+| large  | 32             | 4,096 | 128             | 1,024          | rtl/dmsn_large.f   | dmsn_top_large    |
+| small  | 8              | 1,024 | 32              | 256            | rtl/dmsn_small.f   | dmsn_top_small    |
+| layout | 4              | 16    | 8               | 16             | rtl/dmsn_layout.f  | dmsn_top_layout   |
+
+The layout build is a reduced size of the same RTL for place-and-route
+trials.
+
+## Build and test
+
+The test command is `make lint elab test mutants formal coverage`, which is what continuous
+integration runs (`.ci/run`). Python packages are listed in
+`dv/requirements.txt`.
+
+| Target       | What it does                                                           |
+|--------------|------------------------------------------------------------------------|
+| `make lint`  | Verilator `-Wall` and slang on each build, waivers in lint/ and the Makefile |
+| `make elab`  | Synthesis elaboration of each build: no latch, loop, undriven or multiply driven net |
+| `make test`  | Every unit and top-level cocotb test on the simulator                  |
+| `make test-NAME` | One registered test (names in dv/unit/*/test.mk and dv/top/test.mk) |
+| `make mutants` | The planted-fault table in dv/mutants.tsv, each fault in a copy     |
+| `make formal` | SymbiYosys properties of the tracker and release on the layout build |
+| `make coverage` | Line and branch coverage of every registered test on Verilator     |
+| `make model` | The Murphi models of the update protocol (not in CI)                   |
+
+The tools that run each step, with their versions, are listed in
+[tools/README.rst](tools/README.rst).
+
+## Measured results
+
+Every figure below was measured by the make target named beside it, in the
+latest run on this repository. Targets are those of the requirements.
+
+| Figure | Target | Measured | Make target |
+|--------|--------|----------|-------------|
+| Beats accepted at line rate, large build | >= 98% | 99.34% | `make test-top_line_rate_large` |
+| Beats accepted at line rate, small build | >= 98% | 99.44% | `make test-top_figures` (line_rate) |
+| Same, DRAM answering out of order in 100 to 400 cycles | >= 98% | 99.48% | `make test-top_figures` (line_rate_out_of_order) |
+| Same, 12,000 signatures of 16 bytes or more | >= 98% | 98.37% | `make test-top_figures` (line_rate_long_signatures) |
+| Probe false-positive rate, 2,048 keys per class | 5.75e-4 +- 15% | 5.92e-4 | `make test-filter_accuracy` |
+| Latency, all records cached, small / large | <= 48 cycles | 47 / 46 | `make test-top_figures`, `make test-top_figures_large` |
+| Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 305 / 303 | `make test-top_figures`, `make test-top_figures_large` |
+| Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
+| Engine cycles per ADD | <= 32 | 20 max, 14.6 mean | `make test-add_cost` |
+| Line and branch coverage | >= 90% | 99.6% / 99.2% | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
+| Tracker and release properties | proved | 2 proved, 15 bounded at 14 to 24 cycles | `make formal` |
+| Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
+
+Synthesis with timing, place and route, and equivalence of the routed
+netlist are not run yet. The known issues and weaknesses are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Documents
+
+- [doc/interface.rst](doc/interface.rst): ports, formats, registers, reset
+  and ordering rules.
+- [doc/architecture.rst](doc/architecture.rst): units, interfaces and
+  pipeline stages.
+- [doc/design_review.rst](doc/design_review.rst): review findings and the
+  tests that cover them.
+- [doc/known_issues.rst](doc/known_issues.rst): failing tests, missed
+  targets and missing features.
+- `include/dmsn_regs.h`: register header for software.
