@@ -55,6 +55,7 @@ test-%:
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------
 model:
+	command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
 	$(MAKE) -C model
 
 clean:

@@ -12,7 +12,7 @@ from dmsn_tables import Signature
 
 def chain_signatures(seed=5):
     rng = random.Random(seed)
-    suffix = b"/shared/suffix16"
+    suffix = b"/common/suffix16"
     signatures = []
     for index in range(20):
         prefix = bytes(rng.choice(b"ABCDEFGHIJKLMNOPQRSTUVWXYZ") for _ in range(4 + index))
