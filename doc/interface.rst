@@ -160,7 +160,8 @@ Context valid, seq /= expected      0              1          Started from this 
 When a context is started or continued from a packet of length ``n`` taking
 sequence number ``s``, the expected sequence becomes ``s + n`` modulo 2^32
 and the carried bytes become the last 63 bytes of the old carried bytes
-followed by the payload (fewer when the stream is shorter). A packet of zero
+(none when the context is started) followed by the payload, fewer when the
+stream is shorter. A packet of zero
 bytes keeps the carried bytes it found. A packet cut for oversize leaves the
 context invalid. A sequence gap counts in SEQUENCE_GAPS. Back-to-back packets
 of one flow always see the context left by the packet before them.
