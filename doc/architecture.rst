@@ -238,9 +238,12 @@ True short-key hits         32 x 16 / 2^16 = 0.008 per beat in class 2 and
                             32 x 256 / 2^24 = 0.0005 in class 3
 Records read per candidate  About 4 occupied slots x 2^-10 = 0.004 for a false
                             candidate, under 0.01 per beat
-Long-signature mix          12,000 signatures over the five classes of 5 bytes
-                            or more give 2,400 keys each, 1.5e-3 per probe,
-                            0.24 candidates per beat
+Long-signature mix          16,368 signatures over the seven classes of 3
+                            bytes or more give 2,340 keys each, 1.3e-3 per
+                            probe, 0.29 candidates per beat. Five
+                            classes alone would hold 3,100 keys each, 6.2e-3
+                            per probe and one candidate per beat, which the
+                            collector cannot sustain
 Output overhead             One header beat per packet, 1 in 146 beats at the
                             mean packet of 4,640 bytes, paid by the rate match
 History buffer              Largest packet (288 beats) plus 400 cycles of
@@ -270,8 +273,10 @@ Workload         Definition
 Line rate        16,384 signatures: 16 in class 2, 256 in class 3 and the rest
                  spread evenly over the six longer classes. Packets of 64 to
                  9,216 bytes, DRAM at 250 cycles, 20,000 cycles measured
-Long signatures  12,000 of the 16,384 signatures are 16 bytes or longer and go
-                 to the least loaded class of 5 bytes or more
+Long signatures  12,000 of the 16,384 signatures are 16 bytes or longer, 16
+                 are of 2 bytes, 256 of 3 bytes and the rest spread over 4 to
+                 15 bytes. Signatures of 3 bytes or more go to the least
+                 loaded class of 3 bytes or more
 Accuracy         2,048 random keys in every class
 Latency          One-beat packets back to back, every fourth packet longer and
                  holding true matches, output always ready. The miss variant

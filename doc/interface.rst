@@ -231,9 +231,9 @@ Signatures and classes
 A signature of length ``l`` is placed in one suffix class whose length ``L``
 is at most ``l``. Software chooses the class. A key of ``L`` bytes occurs in
 random payload at about ``256^-L`` per position, and every such occurrence
-reads a record, so line rate needs the classes of 2, 3 and 4 bytes to hold
-only signatures shorter than 5 bytes, and the other signatures to go to the
-least loaded class of 5 bytes or more that fits them. The class key is the
+reads a record, so line rate needs the 2-byte class to hold only signatures
+of 2 bytes, and every other signature to go to the least loaded class of 3
+bytes or more that fits it. The class key is the
 case-folded last ``L`` bytes of the signature. Folding maps bytes 0x41 to 0x5A onto 0x61 to 0x7A and leaves every
 other byte alone.
 

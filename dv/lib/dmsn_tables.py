@@ -11,7 +11,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 FOLD = bytes((b + 0x20) if 0x41 <= b <= 0x5A else b for b in range(256))
 ALL_ONES = (1 << 64) - 1
 NO_ROW = 0xFFFF
-LONG_CLASS = 5
+LONG_CLASS = 3
 
 # Descriptor opcodes
 OP_NOP = 0
@@ -318,8 +318,8 @@ class Table:
         lengths = self.build.class_lengths
         fitting = [c for c, size in enumerate(lengths) if size <= length]
 
-        # Signatures of 5 bytes or more stay out of the short classes, unless
-        # the build has no longer class
+        # Signatures of 3 bytes or more stay out of the 2-byte class, unless
+        # the build has no longer class that fits
         long_classes = [c for c in fitting if lengths[c] >= LONG_CLASS]
         if long_classes:
             fitting = long_classes

@@ -44,9 +44,15 @@ def standard_workload(build, rng, total=16384):
 
 
 def long_workload(build, rng, total=16384, long_count=12000):
-    """Mostly signatures of 16 bytes or more, placed by the least-loaded rule."""
+    """Mostly signatures of 16 bytes or more, placed by the least-loaded rule.
+
+    The short ones keep the line-rate mix's 16 of 2 bytes and 256 of 3 bytes,
+    because every occurrence of a short signature in random payload is a true
+    match that the output must carry.
+    """
     lengths = [rng.randint(16, 64) for _ in range(long_count)]
-    lengths += [rng.randint(2, 15) for _ in range(total - long_count)]
+    lengths += [2] * 16 + [3] * 256
+    lengths += [rng.randint(4, 15) for _ in range(total - long_count - 272)]
     rng.shuffle(lengths)
     return [Signature(index, rng.randbytes(length), nocase=rng.random() < 0.5)
             for index, length in enumerate(lengths)]

@@ -50,3 +50,9 @@ top_figures_large_TOP    := dmsn_top_large
 top_figures_large_DIR    := dv/top
 top_figures_large_MODULE := test_figures_large
 top_figures_large_FILES  := dv/top/large.f
+
+TESTS += top_line_rate_long_large
+top_line_rate_long_large_TOP    := dmsn_top_large
+top_line_rate_long_large_DIR    := dv/top
+top_line_rate_long_large_MODULE := test_line_rate_long_large
+top_line_rate_long_large_FILES  := dv/top/large.f
