@@ -70,8 +70,8 @@ DR-14  The update order was stated twice (filter    minor    Filter bits are set
        bits then record, and bits only after the             is linked                                      in the command unit test
        link)
 DR-15  12,000 of 16,384 signatures are 16 bytes or  serious  A signature may take any class no longer       top_figures
-       longer. With one fixed class per length               than itself and software picks the least       line_rate_long_signatures
-       they all land in class 16, kn/m reaches               loaded one
+       longer. With one fixed class per length               than itself and software picks the least       line_rate_long_signatures,
+       they all land in class 16, kn/m reaches               loaded one                                     top_line_rate_long_large
        2.93, the false-positive rate 0.64, and
        input falls to about 5% of line rate
 DR-16  ADD of a class-8 signature right after a     serious  SWAP completes only when ingress uses the      command unit test,

@@ -86,7 +86,8 @@ latest run on this repository. Targets are those of the requirements.
 | Beats accepted at line rate, large build | >= 98% | 99.34% | `make test-top_line_rate_large` |
 | Beats accepted at line rate, small build | >= 98% | 99.44% | `make test-top_figures` (line_rate) |
 | Same, DRAM answering out of order in 100 to 400 cycles | >= 98% | 99.48% | `make test-top_figures` (line_rate_out_of_order) |
-| Same, 12,000 signatures of 16 bytes or more | >= 98% | 98.37% | `make test-top_figures` (line_rate_long_signatures) |
+| Same, 12,000 signatures of 16 bytes or more, small build | >= 98% | 99.35% | `make test-top_figures` (line_rate_long_signatures) |
+| Same, 12,000 signatures of 16 bytes or more, large build | >= 98% | 98.51% | `make test-top_line_rate_long_large` |
 | Probe false-positive rate, 2,048 keys per class | 5.75e-4 +- 15% | 5.92e-4 | `make test-filter_accuracy` |
 | Latency, all records cached, small / large | <= 48 cycles | 47 / 46 | `make test-top_figures`, `make test-top_figures_large` |
 | Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 305 / 303 | `make test-top_figures`, `make test-top_figures_large` |
