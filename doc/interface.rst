@@ -455,10 +455,8 @@ RING_CONSUMER at it, sets STATUS.ERROR, counts in DESCRIPTORS_FAILED and
 raises the DESCRIPTOR_FAILED cause. Writing CTRL.ENGINE_RESTART clears the
 error and fetches the descriptor at RING_CONSUMER again. When a descriptor
 has several faults, the code reported is the first of RING_READ, OPCODE,
-GENERATION, CLASS, REBUILD, HEAD, FULL and NOT_FOUND. CLASS is checked for
-ADD, UNLINK, REBUILD, INSERT and SWAP. Row and expected-head numbers are not
-checked, so software must keep them below the build's extension rows. The
-table lists the error codes.
+FLAGS, GENERATION, CLASS, ROW, REBUILD, HEAD, FULL and NOT_FOUND. The table
+lists the error codes.
 
 ====== ============== ==========================================================
 Code   Name           Cause
@@ -472,7 +470,24 @@ Code   Name           Cause
 7      CLASS          Class index not below the build's classes
 8      REBUILD        REBUILD while a rebuild is active, or INSERT or SWAP
                       for a class that is not rebuilding
+9      FLAGS          A flag that the opcode does not take, as listed below
+10     ROW            A row or expected-head number that names no row of the
+                      build, as listed below
 ====== ============== ==========================================================
+
+The engine checks every field that an opcode uses against the build, so a
+descriptor can never write outside the filters or the bucket table. The
+fields that an opcode does not use, and the reserved bytes, are ignored. The
+checks are the following.
+
+* CLASS applies to ADD, UNLINK, REBUILD, INSERT and SWAP.
+* FLAGS applies to every opcode. It fails a descriptor with a flag bit of 4
+  to 7 set, with new row on an opcode other than ADD or with row 0xFFFF, or
+  with row unlink on an opcode other than UNLINK or with row 0xFFFF.
+* ROW applies to ADD and UNLINK. It fails a descriptor whose row is neither
+  0xFFFF nor below the build's extension rows, or, for ADD with new row and
+  UNLINK with row unlink, whose expected head is neither 0xFFFF nor below the
+  build's extension rows.
 
 Generations and Updates
 =======================
@@ -534,11 +549,12 @@ Offset  Name             Access Reset        Fields
 0x04C   OLDEST_GEN_HI    RO     0
 0x050   FILTER_MAP       RO     0x76543210   Physical filter of class c in 4c+3:4c
 0x054   SNAPSHOT         WO     0            Write 1 to copy every counter
+0x058   VERSION          RO     release      15:8 major, 7:0 minor release
 0x100   counters         RO     0            Counter n at 0x100 + 8n (low word)
                                              and 0x104 + 8n (high word)
 ======= ================ ====== ============ ========================================
 
-FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
+VERSION reads 0x0100 in release 1.0. FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
 low word first: reading CUR_GEN_LO or OLDEST_GEN_LO holds the high word for
 the next read of the pair's high word.
 
