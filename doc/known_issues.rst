@@ -33,9 +33,6 @@ Formal depth                                    15 of the 17 SymbiYosys properti
 Coverage start state                            Verilator starts every variable at zero in the
                                                 coverage run, while the simulator starts from a
                                                 random state (``make coverage``)
-Descriptor row numbers                          The command engine does not check row and
-                                                expected-head numbers against the build's
-                                                extension rows
 Empty packets                                   A packet of zero bytes costs one idle output
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table

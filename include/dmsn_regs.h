@@ -143,6 +143,7 @@
 #define DMSN_DESC_FLAG_NOCASE            0x02u
 #define DMSN_DESC_FLAG_NEW_ROW           0x04u
 #define DMSN_DESC_FLAG_ROW_UNLINK        0x08u
+#define DMSN_DESC_FLAGS_RESERVED         0xF0u
 
 /* Row and head value for the home row or no row */
 #define DMSN_ROW_NONE                    0xFFFFu
@@ -166,6 +167,8 @@
 #define DMSN_ERR_NOT_FOUND               6u
 #define DMSN_ERR_CLASS                   7u
 #define DMSN_ERR_REBUILD                 8u
+#define DMSN_ERR_FLAGS                   9u
+#define DMSN_ERR_ROW                     10u
 
 /* ========================================================================== */
 /* Signature record                                                           */

@@ -421,7 +421,9 @@ package dmsn_pkg;
     ERR_FULL       = 4'd5,
     ERR_NOT_FOUND  = 4'd6,
     ERR_CLASS      = 4'd7,
-    ERR_REBUILD    = 4'd8
+    ERR_REBUILD    = 4'd8,
+    ERR_FLAGS      = 4'd9,
+    ERR_ROW        = 4'd10
   } command_error_e;
 
   typedef enum logic [1:0] {

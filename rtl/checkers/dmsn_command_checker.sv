@@ -9,33 +9,36 @@ module dmsn_command_checker
     parameter int COUNT_BITS = $clog2(PREFETCH_DEPTH + 1),
     parameter int OUTSTANDING_BITS = $clog2(2 * PREFETCH_DEPTH + 1)
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   init_done,
-    input logic                                   engine_enable,
-    input logic                                   command_axi_valid,
-    input logic            [   AXI_ADDR_BITS-1:0] command_axi_addr,
-    input logic            [                 7:0] command_axi_len,
-    input logic                                   axi_command_ready,
-    input logic                                   command_bloom_write_valid,
-    input filter_write_t                          command_bloom_write,
-    input logic                                   bloom_command_write_ready,
-    input logic                                   command_tracker_valid,
-    input bucket_request_t                        command_tracker_request,
-    input logic                                   tracker_command_ready,
-    input logic                                   command_cache_invalidate_valid,
-    input record_t                                command_cache_invalidate_record,
-    input logic                                   cache_command_invalidate_ready,
-    input logic                                   engine_fetch_pop,
-    input logic            [                 7:0] descriptor_opcode,
-    input logic                                   buffer_push,
-    input logic            [      COUNT_BITS-1:0] buffer_count_q,
-    input logic            [      COUNT_BITS-1:0] reserved_q,
-    input logic            [OUTSTANDING_BITS-1:0] outstanding_q,
-    input logic                                   axi_command_valid
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      init_done,
+    input logic                                      engine_enable,
+    input logic                                      command_axi_valid,
+    input logic               [   AXI_ADDR_BITS-1:0] command_axi_addr,
+    input logic               [                 7:0] command_axi_len,
+    input logic                                      axi_command_ready,
+    input logic                                      command_bloom_write_valid,
+    input filter_write_t                             command_bloom_write,
+    input logic                                      bloom_command_write_ready,
+    input logic                                      command_tracker_valid,
+    input bucket_request_t                           command_tracker_request,
+    input logic                                      tracker_command_ready,
+    input logic                                      command_cache_invalidate_valid,
+    input record_t                                   command_cache_invalidate_record,
+    input logic                                      cache_command_invalidate_ready,
+    input logic                                      engine_fetch_pop,
+    input descriptor_fields_t                        descriptor_fields,
+    input logic                                      descriptor_failed,
+    input logic                                      buffer_push,
+    input logic               [      COUNT_BITS-1:0] buffer_count_q,
+    input logic               [      COUNT_BITS-1:0] reserved_q,
+    input logic               [OUTSTANDING_BITS-1:0] outstanding_q,
+    input logic                                      axi_command_valid
 );
 
   localparam logic [COUNT_BITS-1:0] DEPTH_COUNT = COUNT_BITS'(PREFETCH_DEPTH);
+  localparam logic [15:0] EXTENSION_COUNT = 16'(EXTENSION_ROWS);
+  localparam logic [7:0] CLASS_COUNT = 8'(CLASSES);
 
   // Handshakes
   dmsn_handshake_checker #(
@@ -93,7 +96,73 @@ module dmsn_command_checker
 
   add_filter_after_link :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_bloom_write_valid && (descriptor_opcode == 8'(OP_ADD)) |-> link_seen_q);
+    command_bloom_write_valid && (descriptor_fields.opcode == 8'(OP_ADD)) |-> link_seen_q);
+
+  // ==========================================================================
+  // Failing descriptors leave the tables alone
+  // ==========================================================================
+
+  logic effect;
+  logic effect_seen_q;
+
+  assign effect = (command_tracker_valid && tracker_command_ready && command_tracker_request.write)
+               || (command_bloom_write_valid && bloom_command_write_ready)
+               || (command_cache_invalidate_valid && cache_command_invalidate_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      effect_seen_q <= 1'b0;
+    end else if (engine_fetch_pop) begin
+      effect_seen_q <= 1'b0;
+    end else if (effect) begin
+      effect_seen_q <= 1'b1;
+    end
+  end
+
+  fail_before_effects :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed |-> !effect_seen_q && !effect);
+
+  // Field faults, worked out apart from the engine's own checks
+  logic [7:0] opcode;
+  logic       new_row;
+  logic       row_unlink;
+  logic       home_row;
+  logic       row_named;
+  logic       head_named;
+  logic       flags_fault;
+  logic       class_fault;
+  logic       row_fault;
+  logic       field_fault;
+
+  always_comb begin
+    opcode = descriptor_fields.opcode;
+    new_row = descriptor_fields.flags[FLAG_NEW_ROW];
+    row_unlink = descriptor_fields.flags[FLAG_ROW_UNLINK];
+    home_row = (descriptor_fields.row == ROW_NONE);
+    row_named = home_row || (descriptor_fields.row < EXTENSION_COUNT);
+    head_named = (descriptor_fields.head == ROW_NONE) || (descriptor_fields.head < EXTENSION_COUNT);
+    flags_fault = (descriptor_fields.flags[7:4] != '0)
+               || (new_row && (opcode != 8'(OP_ADD) || home_row))
+               || (row_unlink && (opcode != 8'(OP_UNLINK) || home_row));
+    class_fault = (descriptor_fields.class_index >= CLASS_COUNT)
+               && (opcode != 8'(OP_NOP)) && (opcode != 8'(OP_DELETE));
+    row_fault = ((opcode == 8'(OP_ADD)) && (!row_named || (new_row && !head_named)))
+             || ((opcode == 8'(OP_UNLINK)) && (!row_named || (row_unlink && !head_named)));
+    field_fault = descriptor_fields.read_error || (opcode > 8'(OP_SWAP)) || flags_fault
+               || class_fault || row_fault;
+  end
+
+  no_table_write_on_field_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_tracker_valid && command_tracker_request.write |-> !field_fault);
+
+  no_filter_write_on_field_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) command_bloom_write_valid |-> !field_fault);
+
+  row_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_tracker_valid |-> int'(command_tracker_request.row) < ROWS);
 
   // Nothing runs before the initialization sweep is done
   quiet_before_init :
@@ -137,7 +206,8 @@ bind dmsn_command dmsn_command_checker u_command_checker (
     .command_cache_invalidate_record(command_cache_invalidate_record),
     .cache_command_invalidate_ready (cache_command_invalidate_ready),
     .engine_fetch_pop               (engine_fetch_pop),
-    .descriptor_opcode              (descriptor_q.fields.opcode),
+    .descriptor_fields              (descriptor_q.fields),
+    .descriptor_failed              (command_causes[CAUSE_DESCRIPTOR_FAILED]),
     .buffer_push                    (u_fetch.buffer_push),
     .buffer_count_q                 (u_fetch.buffer_count_q),
     .reserved_q                     (u_fetch.reserved_q),

@@ -42,6 +42,7 @@ module dmsn_command
   localparam int DRAIN_BITS = $clog2(FRONT_DRAIN_CYCLES + 1);
   localparam logic [DRAIN_BITS-1:0] DRAIN_LAST = DRAIN_BITS'(FRONT_DRAIN_CYCLES - 1);
   localparam logic [7:0] CLASS_COUNT = 8'(CLASSES);
+  localparam logic [15:0] EXTENSION_COUNT = 16'(EXTENSION_ROWS);
   localparam logic [SLOTS-1:0] SLOT_FIRST = SLOTS'(1);
   localparam int CLASS_SELECT_BITS = $clog2(CLASSES);
 
@@ -118,6 +119,8 @@ module dmsn_command
   logic        [CLASS_SELECT_BITS-1:0] class_select;
   logic                                home_row;
   logic                                home_head;
+  logic                                row_named;
+  logic                                head_named;
 
   always_ff @(posedge clk) begin
     if (engine_fetch_pop) begin
@@ -134,6 +137,8 @@ module dmsn_command
   assign class_select = class_index[CLASS_SELECT_BITS-1:0];
   assign home_row     = (descriptor_q.fields.row == ROW_NONE);
   assign home_head    = (descriptor_q.fields.head == ROW_NONE);
+  assign row_named    = home_row || (descriptor_q.fields.row < EXTENSION_COUNT);
+  assign head_named   = home_head || (descriptor_q.fields.head < EXTENSION_COUNT);
 
   // ==========================================================================
   // Engine registers
@@ -153,7 +158,9 @@ module dmsn_command
   // ==========================================================================
 
   logic           opcode_bad_q;
+  logic           flags_bad_q;
   logic           class_bad_q;
+  logic           row_bad_q;
   logic           rebuild_bad_q;
   logic           gen_high_above_q;
   logic           gen_high_equal_q;
@@ -161,14 +168,21 @@ module dmsn_command
   logic           gen_all_ones_q;
   logic           gen_refused;
   logic           uses_class;
+  logic           links_rows;
 
   assign uses_class = (opcode == OP_ADD) || (opcode == OP_UNLINK) || (opcode == OP_REBUILD)
                    || (opcode == OP_INSERT) || (opcode == OP_SWAP);
+  assign links_rows = (opcode == OP_ADD && new_row) || (opcode == OP_UNLINK && row_unlink);
 
   always_ff @(posedge clk) begin
     if (execute_state_q == EXECUTE_CHECK) begin
       opcode_bad_q <= (descriptor_q.fields.opcode > 8'(OP_SWAP));
+      flags_bad_q      <= ((descriptor_q.fields.flags & ~FLAGS_KNOWN) != '0)
+                       || (new_row && (opcode != OP_ADD || home_row))
+                       || (row_unlink && (opcode != OP_UNLINK || home_row));
       class_bad_q <= uses_class && (descriptor_q.fields.class_index >= CLASS_COUNT);
+      row_bad_q        <= (opcode == OP_ADD || opcode == OP_UNLINK)
+                       && (!row_named || (links_rows && !head_named));
       rebuild_bad_q    <= ((opcode == OP_REBUILD) && rebuilding_q)
                        || ((opcode == OP_INSERT || opcode == OP_SWAP)
                            && !(rebuilding_q && rebuild_class_q == class_index));
@@ -415,11 +429,17 @@ module dmsn_command
           end else if (opcode_bad_q) begin
             error_code_q    <= ERR_OPCODE;
             execute_state_q <= EXECUTE_FAIL;
+          end else if (flags_bad_q) begin
+            error_code_q    <= ERR_FLAGS;
+            execute_state_q <= EXECUTE_FAIL;
           end else if (gen_refused) begin
             error_code_q    <= ERR_GENERATION;
             execute_state_q <= EXECUTE_FAIL;
           end else if (class_bad_q) begin
             error_code_q    <= ERR_CLASS;
+            execute_state_q <= EXECUTE_FAIL;
+          end else if (row_bad_q) begin
+            error_code_q    <= ERR_ROW;
             execute_state_q <= EXECUTE_FAIL;
           end else if (rebuild_bad_q) begin
             error_code_q    <= ERR_REBUILD;

@@ -23,6 +23,7 @@ package dmsn_command_pkg;
   localparam int FLAG_NOCASE = 1;
   localparam int FLAG_NEW_ROW = 2;
   localparam int FLAG_ROW_UNLINK = 3;
+  localparam logic [7:0] FLAGS_KNOWN = 8'h0f;
 
   localparam logic [15:0] ROW_NONE = 16'hffff;
 

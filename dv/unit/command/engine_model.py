@@ -13,6 +13,7 @@ FLAG_COMMIT = 0x01
 FLAG_NOCASE = 0x02
 FLAG_NEW_ROW = 0x04
 FLAG_ROW_UNLINK = 0x08
+FLAGS_KNOWN = 0x0F
 ROW_NONE = 0xFFFF
 ERR_NONE = 0
 ERR_OPCODE = 1
@@ -23,6 +24,8 @@ ERR_FULL = 5
 ERR_NOT_FOUND = 6
 ERR_CLASS = 7
 ERR_REBUILD = 8
+ERR_FLAGS = 9
+ERR_ROW = 10
 ERROR_NAMES = {
     ERR_OPCODE: "OPCODE",
     ERR_HEAD: "HEAD",
@@ -32,6 +35,8 @@ ERROR_NAMES = {
     ERR_NOT_FOUND: "NOT_FOUND",
     ERR_CLASS: "CLASS",
     ERR_REBUILD: "REBUILD",
+    ERR_FLAGS: "FLAGS",
+    ERR_ROW: "ROW",
 }
 
 ENGINE_IDLE, ENGINE_RUNNING, ENGINE_WAITING, ENGINE_STOPPED = range(4)
@@ -270,6 +275,24 @@ class EngineModel:
         self.completed_ops.append(descriptor.opcode)
         return ERR_NONE
 
+    @staticmethod
+    def flags_fault(d):
+        if d.flags & ~FLAGS_KNOWN:
+            return True
+        if d.flags & FLAG_NEW_ROW and (d.opcode != OP_ADD or d.row == ROW_NONE):
+            return True
+        return bool(d.flags & FLAG_ROW_UNLINK and (d.opcode != OP_UNLINK or d.row == ROW_NONE))
+
+    def row_fault(self, d):
+        """A row or expected head that names no row of the build."""
+        def named(number):
+            return number == ROW_NONE or number < self.build.extension_rows
+
+        if d.opcode not in (OP_ADD, OP_UNLINK):
+            return False
+        links = d.flags & (FLAG_NEW_ROW if d.opcode == OP_ADD else FLAG_ROW_UNLINK)
+        return not named(d.row) or bool(links) and not named(d.head)
+
     def plan(self, d, read_error):
         build = self.build
         uses_class = d.opcode in (OP_ADD, OP_UNLINK, OP_REBUILD, OP_INSERT, OP_SWAP)
@@ -277,10 +300,14 @@ class EngineModel:
             return ERR_RING_READ, []
         if d.opcode > OP_SWAP:
             return ERR_OPCODE, []
+        if self.flags_fault(d):
+            return ERR_FLAGS, []
         if d.flags & FLAG_COMMIT and (d.generation <= self.current_gen or d.generation == ALL_ONES):
             return ERR_GENERATION, []
         if uses_class and d.class_index >= build.classes:
             return ERR_CLASS, []
+        if self.row_fault(d):
+            return ERR_ROW, []
         if d.opcode == OP_REBUILD and self.rebuilding is not None:
             return ERR_REBUILD, []
         if d.opcode in (OP_INSERT, OP_SWAP) and self.rebuilding != d.class_index:

@@ -5,6 +5,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from check_cases import CASES
 from command_bench import start_bench
 from command_host import Host, Workload, random_suffix, run_workload
 from dmsn_tb import rng, watchdog
@@ -187,3 +188,22 @@ async def ring_index_wrap(dut):
     await host.run([workload.add() for _ in range(60)])
     assert bench.consumer == (start + 60) & 0xFFFF
     assert not bench.errors, bench.errors[:3]
+
+
+@cocotb.test()
+@cocotb.parametrize(case=[cocotb.Param(name, name) for name in CASES])
+async def descriptor_check(dut, case):
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    random = rng(6)
+    bench = await start_bench(dut, random)
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    check = CASES[case](workload)
+    assert await host.run(check.setup) == [], "setup stopped the engine"
+
+    # A stop is awaited briefly, since an engine that misses the fault runs on
+    stops = await host.run(check.probe, ring_errors=check.ring_errors, budget=2000)
+    expected = [check.error] if check.error else []
+    assert stops == expected, \
+        f"stops {[ERROR_NAMES[s] for s in stops]}, expected {[ERROR_NAMES[e] for e in expected]}"
+    assert host.model.failed == len(expected)
