@@ -31,6 +31,7 @@
 #define DMSN_OLDEST_GEN_HI         0x04Cu
 #define DMSN_FILTER_MAP            0x050u
 #define DMSN_SNAPSHOT              0x054u
+#define DMSN_VERSION               0x058u
 #define DMSN_COUNTERS              0x100u
 
 /* Counter n, low word then high word */
@@ -38,6 +39,7 @@
 #define DMSN_COUNTER_HI(n)         (DMSN_COUNTERS + 8u * (n) + 4u)
 
 #define DMSN_ID_VALUE              0x444D534Eu
+#define DMSN_VERSION_VALUE         0x00000100u
 
 /* ========================================================================== */
 /* Register fields                                                            */
@@ -83,6 +85,12 @@
 
 /* SNAPSHOT */
 #define DMSN_SNAPSHOT_COPY               0x00000001u
+
+/* VERSION */
+#define DMSN_VERSION_MINOR_SHIFT         0u
+#define DMSN_VERSION_MINOR_MASK          0x000000FFu
+#define DMSN_VERSION_MAJOR_SHIFT         8u
+#define DMSN_VERSION_MAJOR_MASK          0x0000FF00u
 
 /* ========================================================================== */
 /* Interrupt causes (INT_STATUS and INT_ENABLE bits)                          */

@@ -176,6 +176,10 @@ package dmsn_pkg;
   // report drains instead of persisting.
   localparam int PACKET_WITHHOLD = HEADER_BEATS + 1;
 
+  // Release read from VERSION
+  localparam logic [7:0] RELEASE_MAJOR = 8'd1;
+  localparam logic [7:0] RELEASE_MINOR = 8'd0;
+
   // AXI
   localparam int AXI_ADDR_BITS = 64;
   localparam int AXI_DATA_BITS = 256;

@@ -64,10 +64,12 @@ module dmsn_regs
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_OLDEST_GEN_HI = 12'h04c;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_FILTER_MAP = 12'h050;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_SNAPSHOT = 12'h054;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_VERSION = 12'h058;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS = 12'h100;
 
   localparam word_t ID_VALUE = 32'h444d534e;
   localparam word_t BUILD_VALUE = {16'(TRACKER_ENTRIES), 4'd0, 4'(CLASSES), 8'(BEAT_BYTES)};
+  localparam word_t VERSION_VALUE = {16'd0, RELEASE_MAJOR, RELEASE_MINOR};
 
   localparam logic [4:0] COUNTER_WORDS = 5'(COUNTERS);
 
@@ -193,7 +195,7 @@ module dmsn_regs
       ADDRESS_RING_BASE_HI, ADDRESS_RING_SIZE, ADDRESS_RING_PRODUCER, ADDRESS_RING_CONSUMER,
       ADDRESS_CHAIN_LIMIT, ADDRESS_DRAIN_GEN_LO, ADDRESS_DRAIN_GEN_HI, ADDRESS_CUR_GEN_LO,
       ADDRESS_CUR_GEN_HI, ADDRESS_OLDEST_GEN_LO, ADDRESS_OLDEST_GEN_HI, ADDRESS_FILTER_MAP,
-      ADDRESS_SNAPSHOT:
+      ADDRESS_SNAPSHOT, ADDRESS_VERSION:
       write_known = 1'b1;
       default: write_known = write_counter;
     endcase
@@ -392,6 +394,7 @@ module dmsn_regs
       ADDRESS_OLDEST_GEN_HI: read_value = oldest_gen_high_q;
       ADDRESS_FILTER_MAP:    read_value = filter_map_word;
       ADDRESS_SNAPSHOT:      read_value = '0;
+      ADDRESS_VERSION:       read_value = VERSION_VALUE;
       default: begin
         read_known = read_counter;
         for (int n = 0; n < COUNTERS; n++) begin

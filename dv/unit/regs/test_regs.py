@@ -35,6 +35,7 @@ OLDEST_GEN_LO = 0x048
 OLDEST_GEN_HI = 0x04C
 FILTER_MAP = 0x050
 SNAPSHOT = 0x054
+VERSION = 0x058
 COUNTER_BASE = 0x100
 COUNTERS = 20
 CAUSES = 5
@@ -67,6 +68,7 @@ RESET_VALUES = {
     OLDEST_GEN_HI: 0,
     FILTER_MAP: 0x76543210,
     SNAPSHOT: 0,
+    VERSION: 0x0100,
 }
 
 # Read-write registers and their writable bits
@@ -214,7 +216,7 @@ async def read_write_and_strobes(dut):
     assert int(dut.drain_gen.value) == expected[DRAIN_GEN_HI] << 32 | expected[DRAIN_GEN_LO]
 
     # Read-only registers ignore writes, SNAPSHOT reads 0
-    for address in (ID, BUILD, STATUS, RING_CONSUMER, CUR_GEN_LO, FILTER_MAP, SNAPSHOT):
+    for address in (ID, BUILD, STATUS, RING_CONSUMER, CUR_GEN_LO, FILTER_MAP, SNAPSHOT, VERSION):
         before = await bench.read_ok(address)
         await bench.write_ok(address, 0xA5A5A5A5)
         assert await bench.read_ok(address) == before
@@ -384,7 +386,7 @@ async def unmapped_slverr(dut):
     cocotb.start_soon(watchdog(dut.clk, 20000))
     random = rng(4)
     bench = await start(dut)
-    unmapped = [0x058, 0x05C, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x200, 0x800, 0xFFC]
+    unmapped = [0x05C, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x200, 0x800, 0xFFC]
     unmapped += [random.randrange(0x60, 0x100) & ~3 for _ in range(5)]
     unmapped += [random.randrange(0x1A0, 0x1000) & ~3 for _ in range(5)]
     for address in unmapped:
@@ -472,7 +474,7 @@ async def c_header_agrees(dut):
         "CHAIN_LIMIT": CHAIN_LIMIT, "DRAIN_GEN_LO": DRAIN_GEN_LO, "DRAIN_GEN_HI": DRAIN_GEN_HI,
         "CUR_GEN_LO": CUR_GEN_LO, "CUR_GEN_HI": CUR_GEN_HI, "OLDEST_GEN_LO": OLDEST_GEN_LO,
         "OLDEST_GEN_HI": OLDEST_GEN_HI, "FILTER_MAP": FILTER_MAP, "SNAPSHOT": SNAPSHOT,
-        "COUNTERS": COUNTER_BASE,
+        "VERSION": VERSION, "COUNTERS": COUNTER_BASE,
     }
     counters = ["PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES",
                 "BUCKET_HITS", "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS",
@@ -481,7 +483,7 @@ async def c_header_agrees(dut):
                 "INPUT_STALLS"]
     causes = ["SCAN_ERROR", "DESCRIPTOR_FAILED", "DRAIN_REACHED", "PROTOCOL_FAULT", "DRAM_ERROR"]
     errors = ["NONE", "OPCODE", "HEAD", "GENERATION", "RING_READ", "FULL", "NOT_FOUND", "CLASS",
-              "REBUILD"]
+              "REBUILD", "FLAGS", "ROW"]
     opcodes = ["NOP", "ADD", "DELETE", "UNLINK", "REBUILD", "INSERT", "SWAP"]
     expected = {f"DMSN_{name}": value for name, value in registers.items()}
     expected.update({f"DMSN_COUNT_{name}": n for n, name in enumerate(counters)})
@@ -489,7 +491,10 @@ async def c_header_agrees(dut):
     expected.update({f"DMSN_ERR_{name}": n for n, name in enumerate(errors)})
     expected.update({f"DMSN_OP_{name}": n for n, name in enumerate(opcodes)})
     expected.update({
-        "DMSN_ID_VALUE": 0x444D534E, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
+        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0100,
+        "DMSN_VERSION_MAJOR_SHIFT": 8, "DMSN_VERSION_MAJOR_MASK": 0xFF00,
+        "DMSN_VERSION_MINOR_SHIFT": 0, "DMSN_VERSION_MINOR_MASK": 0xFF,
+        "DMSN_DESC_FLAGS_RESERVED": 0xF0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
         "DMSN_DESC_CLASS": 2, "DMSN_DESC_RECORD": 4, "DMSN_DESC_ROW": 6, "DMSN_DESC_HEAD": 8,
         "DMSN_DESC_GENERATION": 16, "DMSN_DESC_SUFFIX": 48, "DMSN_DESC_FLAG_COMMIT": 1,
         "DMSN_DESC_FLAG_NOCASE": 2, "DMSN_DESC_FLAG_NEW_ROW": 4, "DMSN_DESC_FLAG_ROW_UNLINK": 8,
