@@ -33,6 +33,11 @@ Formal depth                                    15 of the 17 SymbiYosys properti
 Coverage start state                            Verilator starts every variable at zero in the
                                                 coverage run, while the simulator starts from a
                                                 random state (``make coverage``)
+Extension row ownership                         The command engine checks that a row number
+                                                names a row of the table, not that the row is
+                                                free for a new-row ADD or lies in the bucket's
+                                                chain. A host that reuses a row too early
+                                                overwrites another chain inside the table
 Empty packets                                   A packet of zero bytes costs one idle output
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table
