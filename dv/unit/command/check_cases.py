@@ -36,12 +36,11 @@ def plain(opcode, workload, flags=0, row=ROW_NONE, head=ROW_NONE):
     return [], Descriptor(opcode, flags, 0, 0, row, head)
 
 
-def chained(workload, flags=0, row=None, head=ROW_NONE):
+def chained(workload, row=None, head=ROW_NONE):
     """A row unlink of an extension row that the setup links behind a home row."""
     linked = workload.add(0, row=workload.free_rows.pop(), flags=FLAG_NEW_ROW, nocase=False)
     row = linked.row if row is None else row
-    return [linked], Descriptor(OP_UNLINK, FLAG_ROW_UNLINK | flags, 0, 0, row, head, 0,
-                                linked.suffix)
+    return [linked], Descriptor(OP_UNLINK, FLAG_ROW_UNLINK, 0, 0, row, head, 0, linked.suffix)
 
 
 def single(error, setup_probe, ring_errors=()):
@@ -49,9 +48,18 @@ def single(error, setup_probe, ring_errors=()):
     return Case(setup, [probe], error, ring_errors)
 
 
-def new_row_add(workload, row=None, head=ROW_NONE, flags=0):
+def new_row_add(workload, row=None, head=ROW_NONE):
     row = workload.free_rows.pop() if row is None else row
-    return [], workload.add(0, row=row, flags=FLAG_NEW_ROW | flags, head=head, nocase=False)
+    return [], workload.add(0, row=row, flags=FLAG_NEW_ROW, head=head, nocase=False)
+
+
+def behind_last_row(workload):
+    """A new row linked in front of the build's last extension row."""
+    last = workload.build.extension_rows - 1
+    workload.free_rows.remove(last)
+    linked = workload.add(0, row=last, flags=FLAG_NEW_ROW, nocase=False)
+    return [linked], workload.add(0, linked.suffix, False, workload.free_rows.pop(), FLAG_NEW_ROW,
+                                  last)
 
 
 # ==========================================================================
@@ -95,6 +103,11 @@ def cases():
             ERR_ROW, new_row_add(w, head=n(w)))
         table[f"row_unlink_head_{place}"] = lambda w, n=number: single(
             ERR_ROW, chained(w, head=n(w)))
+
+    # The last extension row passes as row and as expected head
+    table["add_new_row_last"] = lambda w: single(
+        ERR_NONE, new_row_add(w, row=w.build.extension_rows - 1))
+    table["add_new_row_head_last"] = lambda w: single(ERR_NONE, behind_last_row(w))
 
     # Fields that an opcode does not use are ignored
     table["add_head_unused"] = lambda w: single(ERR_NONE, plain(OP_ADD, w, head=ROW_HIGH))
