@@ -4,7 +4,10 @@
 
 import dataclasses
 
-from dmsn_tables import CLASS_CONSTANT, COMBINED, FILTER_FIELD, FILTER_WIDTH, bucket_hash, fold
+from dmsn_tables import (ALL_ONES, CLASS_CONSTANT, COMBINED, FILTER_FIELD, FILTER_WIDTH,
+                         FLAG_COMMIT, FLAG_NEW_ROW, FLAG_NOCASE, FLAG_ROW_UNLINK, NO_ROW, OP_ADD,
+                         OP_INSERT, OP_REBUILD, OP_SWAP, OP_UNLINK, bucket_hash, fold,
+                         key_placement)
 
 REPORT_CAP = 16
 HEADER_BYTES = 16
@@ -335,3 +338,123 @@ def check_report(expected, report):
         want = [(m.sig_id, m.end) for m in live]
         problems.append(f"model list {want[:24]}")
     return problems
+
+
+# ============================================================================
+# Command engine
+# ============================================================================
+
+# Descriptor error codes
+ERR_OPCODE = 1
+ERR_HEAD = 2
+ERR_GENERATION = 3
+ERR_RING_READ = 4
+ERR_FULL = 5
+ERR_NOT_FOUND = 6
+ERR_CLASS = 7
+ERR_REBUILD = 8
+ERR_FLAGS = 9
+ERR_ROW = 10
+ERROR_NAMES = {
+    0: "none",
+    ERR_OPCODE: "OPCODE",
+    ERR_HEAD: "HEAD",
+    ERR_GENERATION: "GENERATION",
+    ERR_RING_READ: "RING_READ",
+    ERR_FULL: "FULL",
+    ERR_NOT_FOUND: "NOT_FOUND",
+    ERR_CLASS: "CLASS",
+    ERR_REBUILD: "REBUILD",
+    ERR_FLAGS: "FLAGS",
+    ERR_ROW: "ROW",
+}
+
+CLASS_OPCODES = (OP_ADD, OP_UNLINK, OP_REBUILD, OP_INSERT, OP_SWAP)
+FLAGS_KNOWN = FLAG_COMMIT | FLAG_NOCASE | FLAG_NEW_ROW | FLAG_ROW_UNLINK
+
+
+@dataclasses.dataclass
+class Descriptor:
+    opcode: int
+    flags: int
+    class_index: int
+    record: int
+    row: int
+    head: int
+    generation: int
+    suffix: bytes
+
+    @classmethod
+    def parse(cls, image):
+        return cls(image[0], image[1], image[2], int.from_bytes(image[4:6], "little"),
+                   int.from_bytes(image[6:8], "little"), int.from_bytes(image[8:10], "little"),
+                   int.from_bytes(image[16:24], "little"), bytes(image[48:64]))
+
+    @property
+    def new_row(self):
+        return self.opcode == OP_ADD and bool(self.flags & FLAG_NEW_ROW)
+
+    @property
+    def row_unlink(self):
+        return self.opcode == OP_UNLINK and bool(self.flags & FLAG_ROW_UNLINK)
+
+
+def descriptor_error(table, image, current_gen, read_error=False):
+    """Error code of one descriptor against the table as it stands, 0 when it completes."""
+    build = table.build
+    if read_error:
+        return ERR_RING_READ
+    d = Descriptor.parse(image)
+    if d.opcode > OP_SWAP:
+        return ERR_OPCODE
+
+    # Flags the opcode does not take
+    if d.flags & ~FLAGS_KNOWN & 0xFF:
+        return ERR_FLAGS
+    if d.flags & FLAG_NEW_ROW and (d.opcode != OP_ADD or d.row == NO_ROW):
+        return ERR_FLAGS
+    if d.flags & FLAG_ROW_UNLINK and (d.opcode != OP_UNLINK or d.row == NO_ROW):
+        return ERR_FLAGS
+
+    if d.flags & FLAG_COMMIT and (d.generation <= current_gen or d.generation == ALL_ONES):
+        return ERR_GENERATION
+    if d.opcode in CLASS_OPCODES and d.class_index >= build.classes:
+        return ERR_CLASS
+
+    # Row and expected head against the build's extension rows
+    if d.opcode in (OP_ADD, OP_UNLINK):
+        names = [d.row]
+        if d.new_row or d.row_unlink:
+            names.append(d.head)
+        if any(name != NO_ROW and name >= build.extension_rows for name in names):
+            return ERR_ROW
+
+    if d.opcode == OP_REBUILD and table.rebuilding is not None:
+        return ERR_REBUILD
+    if d.opcode in (OP_INSERT, OP_SWAP) and table.rebuilding != d.class_index:
+        return ERR_REBUILD
+    if d.opcode not in (OP_ADD, OP_UNLINK):
+        return 0
+
+    key = d.suffix[16 - build.class_lengths[d.class_index]:]
+    bucket = key_placement(build, d.class_index, key, bool(d.flags & FLAG_NOCASE))[0]
+    rows = table.rows
+
+    def absolute(name, home):
+        return home if name == NO_ROW else build.buckets + name
+
+    if d.new_row:
+        link = rows[bucket].next
+        if link != (None if d.head == NO_ROW else build.buckets + d.head):
+            return ERR_HEAD
+        return 0
+    if d.row_unlink:
+        if rows[absolute(d.head, bucket)].next != build.buckets + d.row:
+            return ERR_HEAD
+        return 0
+    target = rows[absolute(d.row, bucket)]
+    if d.opcode == OP_ADD:
+        return ERR_FULL if target.free_slot() is None else 0
+    if not any(slot is not None and slot.record == d.record for slot in target.slots):
+        return ERR_NOT_FOUND
+    return 0

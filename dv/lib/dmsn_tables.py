@@ -373,14 +373,17 @@ class Table:
             self.filters[physical][j] |= 1 << index
         self.dirty_filters.add(physical)
 
-    def add(self, signature, write=True):
-        """Place, link and filter a signature. Returns the ADD descriptor fields."""
+    def add(self, signature, write=True, plan=None):
+        """Place, link and filter a signature. Returns the ADD descriptor fields.
+
+        A plan of row, new row and expected head overrides the host's own choice.
+        """
         if signature.class_index is None:
             signature.class_index = self.choose_class(len(signature.data))
         if signature.record is None:
             signature.record = len(self.signatures)
         bucket, fingerprint, indices = self.placement(signature)
-        row, new_row, head = self.plan_link(bucket)
+        row, new_row, head = plan if plan is not None else self.plan_link(bucket)
         signature.row = self.link(bucket, Slot(signature.record, fingerprint, signature.nocase),
                                   row, new_row)
         self.set_filter(self.map[signature.class_index], indices)
