@@ -41,12 +41,16 @@ CUR_GEN_HI = 0x044
 OLDEST_GEN_LO = 0x048
 FILTER_MAP = 0x050
 SNAPSHOT = 0x054
+VERSION = 0x058
 COUNTER_BASE = 0x100
 
 CTRL_SCAN = 0x1
 CTRL_FIRST_MATCH = 0x2
 CTRL_ENGINE = 0x4
 CTRL_RESTART = 0x8
+
+ENGINE_STOPPED = 3
+CAUSE_DESCRIPTOR_FAILED = 0x2
 
 COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", "BUCKET_HITS",
             "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS", "DRAM_ERRORS",
@@ -309,10 +313,11 @@ class Env:
                 row = self.table.rows[row].next
         return rows
 
-    def compare_tables(self, filters=True):
+    def compare_tables(self, filters=True, extra_rows=()):
         """Read the bucket rows and filter shadows back and compare with the host view."""
         memory = self.dut.u_top.u_tracker.u_bucket_table.g_flops.memory
         rows = self.linked_rows()
+        rows += sorted(set(extra_rows) - set(rows))
         self.dut._log.info(f"comparing {len(rows)} bucket rows"
                            f"{' and every filter' if filters else ''}")
         for row in rows:
@@ -360,6 +365,31 @@ class Env:
             if self.cycle - start > limit:
                 raise AssertionError(f"ring stuck at {consumer} of {self.ring_producer}")
             await ClockCycles(self.dut.clk, 20)
+
+    async def wait_stopped(self, limit=4000):
+        """Poll until the engine stops or empties the ring, and return STATUS."""
+        start = self.cycle
+        while True:
+            status = await self.read(STATUS)
+            if (status >> 2) & 0x3 == ENGINE_STOPPED or self.cycle - start > limit:
+                return status
+            if await self.read(RING_CONSUMER) == self.ring_producer:
+                return await self.read(STATUS)
+            await ClockCycles(self.dut.clk, 10)
+
+    async def watch_reads(self, address, log):
+        """Append [issue cycle, answer cycle] for every DRAM read of one address."""
+        edge = RisingEdge(self.dut.clk)
+        open_reads = {}
+        while True:
+            await edge
+            pending = [r for r in self.dram.pending if r.address == address]
+            for request in pending:
+                if request not in open_reads:
+                    open_reads[request] = [self.cycle, None]
+                    log.append(open_reads[request])
+            for request in [r for r in open_reads if r not in pending]:
+                open_reads.pop(request)[1] = self.cycle
 
     async def add_through_ring(self, signatures, generation, batch=64):
         """ADD every signature, committing the last one in each batch."""

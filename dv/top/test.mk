@@ -56,3 +56,9 @@ top_line_rate_long_large_TOP    := dmsn_top_large
 top_line_rate_long_large_DIR    := dv/top
 top_line_rate_long_large_MODULE := test_line_rate_long_large
 top_line_rate_long_large_FILES  := dv/top/large.f
+
+TESTS += top_updates
+top_updates_TOP    := dmsn_top_small
+top_updates_DIR    := dv/top
+top_updates_MODULE := test_updates
+top_updates_FILES  := dv/top/small.f

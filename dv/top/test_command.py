@@ -47,6 +47,13 @@ def rebuild_descriptors(table, class_index):
     return images
 
 
+async def check_map(env):
+    filter_map = await env.read(FILTER_MAP)
+    if filter_map != env.table.map_register():
+        raise AssertionError(f"FILTER_MAP 0x{filter_map:08x} expected "
+                             f"0x{env.table.map_register():08x}")
+
+
 @cocotb.test()
 async def ring_add_scan(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
@@ -74,6 +81,10 @@ async def delete_in_flight(dut):
     await env.add_through_ring([target] + others, generation=1)
     env.generations = (1,)
 
+    fills = []
+    ring_reads = []
+    cocotb.start_soon(env.watch_reads(env.table.record_address(target.record), fills))
+    cocotb.start_soon(env.watch_reads(env.ring_address(env.ring_producer), ring_reads))
     for index in range(40):
         env.send(env.traffic.beats(b"..." + target.data + embed(rng, others, 10, most=2)))
     while not env.done and env.packets_sent < 2:
@@ -89,16 +100,23 @@ async def delete_in_flight(dut):
                                generation=2)], wait=False)
     posted = env.cycle
     await env.wait_ring()
+    completed = env.cycle
     env.generations = (2,)
     await finish(env)
 
     old = [s for s in env.done if s.report["generation"] == 1]
     new = [s for s in env.done if s.report["generation"] == 2]
     late = [s for s in old if s.report_cycle > posted]
+    fetched = ring_reads[0][1] if ring_reads else None
+    spanning = [f for f in fills if fetched is not None and f[0] < fetched
+                and (f[1] is None or f[1] > completed)]
     dut._log.info(f"{len(old)} packets of generation 1 ({len(late)} reported after the "
-                  f"DELETE was posted), {len(new)} of generation 2")
+                  f"DELETE was posted), {len(new)} of generation 2, record fills {fills}, "
+                  f"DELETE fetched in cycle {fetched} and seen done by cycle {completed}")
     if not old or not new or not late:
         raise AssertionError("the delete did not meet packets in flight on both sides")
+    if not spanning:
+        raise AssertionError("no fill of the record was outstanding across the DELETE")
 
 
 @cocotb.test()
@@ -121,10 +139,7 @@ async def rebuild_swap_under_traffic(dut):
         env.send(env.traffic.beats(embed(rng, members, 200, most=10)))
     await finish(env)
     env.compare_tables()
-    filter_map = await env.read(FILTER_MAP)
-    if filter_map != env.table.map_register():
-        raise AssertionError(f"FILTER_MAP 0x{filter_map:08x} expected "
-                             f"0x{env.table.map_register():08x}")
+    await check_map(env)
 
 
 @cocotb.test()
