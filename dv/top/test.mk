@@ -57,6 +57,18 @@ top_line_rate_long_large_DIR    := dv/top
 top_line_rate_long_large_MODULE := test_line_rate_long_large
 top_line_rate_long_large_FILES  := dv/top/large.f
 
+TESTS += top_descriptor
+top_descriptor_TOP    := dmsn_top_small
+top_descriptor_DIR    := dv/top
+top_descriptor_MODULE := test_descriptor
+top_descriptor_FILES  := dv/top/small.f
+
+TESTS += top_registers
+top_registers_TOP    := dmsn_top_small
+top_registers_DIR    := dv/top
+top_registers_MODULE := test_registers
+top_registers_FILES  := dv/top/small.f
+
 TESTS += top_updates
 top_updates_TOP    := dmsn_top_small
 top_updates_DIR    := dv/top
