@@ -56,6 +56,18 @@ Coverage start state                            Verilator starts every variable 
                                                 random state (``make coverage``)
 Empty packets                                   A packet of zero bytes costs one idle output
                                                 cycle in egress
+REBUILD completion                              RING_CONSUMER passes a REBUILD before the clear
+                                                of the spare filter ends. Filter bits written
+                                                by backdoor at that moment were cleared within
+                                                50 cycles. Every test that posts an INSERT
+                                                right after a REBUILD finds its key after the
+                                                SWAP, so no port has shown it
+STATUS after a failure                          In one run of ``make test-top_descriptor``,
+                                                two of about sixty failures first read as
+                                                STATUS 0x0D (stopped with ERROR 0), on an
+                                                INSERT of class 0xFF and an UNLINK with row
+                                                unlink and head 0x400. Later runs read the
+                                                code at once. The test now logs such a read
 Mutant table                                    The first mutant run was made before the table
                                                 was committed
 =============================================== ==============================================

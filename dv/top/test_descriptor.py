@@ -50,6 +50,7 @@ class Checker:
         self.next_record = 2000
         self.chain = []
         self.others = []
+        self.created = []
         self.outcomes = []
 
     # ---------------------------------------------------------------- setup
@@ -80,6 +81,7 @@ class Checker:
             signature.class_index = self.table.choose_class(len(data))
         self.next_record += 1
         self.table.write_record(signature)
+        self.created.append(signature)
         return signature
 
     @property
@@ -99,8 +101,9 @@ class Checker:
 
     # ---------------------------------------------------------------- images
 
-    def add(self, signature, flags=0, row=NO_ROW, head=NO_ROW, class_index=None,
-            opcode=OP_ADD, generation=0):
+    def keyed(self, signature, flags=0, row=NO_ROW, head=NO_ROW, class_index=None,
+              opcode=OP_ADD, generation=0):
+        """Descriptor image that carries a signature's record, key and case flag."""
         if signature.nocase:
             flags |= FLAG_NOCASE
         return descriptor(opcode, flags,
@@ -262,7 +265,7 @@ class Checker:
     async def finish(self):
         env = self.env
         problems = []
-        await self.scan(problems, self.chain + self.others + list(self.table.signatures.values()))
+        await self.scan(problems, self.chain + self.others + self.created)
         self.outcomes.append(("final scan", problems))
         failing = [(name, p) for name, p in self.outcomes if p]
         for name, case_problems in failing:
@@ -292,7 +295,7 @@ async def flag_checks(dut):
     for bit in range(4, 8):
         signature = check.fresh()
         await check.run(Case(f"ADD with flag bit {bit}",
-                             check.add(signature, flags=1 << bit), ERR_FLAGS,
+                             check.keyed(signature, flags=1 << bit), ERR_FLAGS,
                              check.fix_add(signature), (signature,)))
     await check.run(Case("NOP with flag bit 7", descriptor(OP_NOP, 0x80 | FLAG_COMMIT,
                                                            generation=check.generation + 1),
@@ -302,34 +305,34 @@ async def flag_checks(dut):
     member = check.chain[0]
     for opcode in (OP_NOP, OP_DELETE, OP_UNLINK, OP_REBUILD, OP_INSERT, OP_SWAP):
         await check.run(Case(f"new row on opcode {opcode}",
-                             check.add(member, FLAG_NEW_ROW, row=5, opcode=opcode),
+                             check.keyed(member, FLAG_NEW_ROW, row=5, opcode=opcode),
                              ERR_FLAGS))
     signature = check.fresh()
     await check.run(Case("ADD with new row and row 0xFFFF",
-                         check.add(signature, FLAG_NEW_ROW, row=NO_ROW), ERR_FLAGS,
+                         check.keyed(signature, FLAG_NEW_ROW, row=NO_ROW), ERR_FLAGS,
                          check.fix_add(signature), (signature,)))
 
     # Row unlink off UNLINK, and on UNLINK with the home row
     signature = check.fresh()
-    await check.run(Case("ADD with row unlink", check.add(signature, FLAG_ROW_UNLINK),
+    await check.run(Case("ADD with row unlink", check.keyed(signature, FLAG_ROW_UNLINK),
                          ERR_FLAGS, check.fix_add(signature), (signature,)))
     for opcode in (OP_NOP, OP_DELETE, OP_REBUILD, OP_INSERT, OP_SWAP):
         await check.run(Case(f"row unlink on opcode {opcode}",
-                             check.add(member, FLAG_ROW_UNLINK, row=check.extension,
+                             check.keyed(member, FLAG_ROW_UNLINK, row=check.extension,
                                        opcode=opcode), ERR_FLAGS))
     holder = check.in_extension()
     await check.run(Case("UNLINK with row unlink and row 0xFFFF",
-                         check.add(holder, FLAG_ROW_UNLINK, row=NO_ROW), ERR_FLAGS,
+                         check.keyed(holder, FLAG_ROW_UNLINK, row=NO_ROW), ERR_FLAGS,
                          probes=(holder,)))
 
     # New row and row unlink together on ADD and UNLINK
     signature = check.fresh(7, chained=True)
     await check.run(Case("ADD with new row and row unlink",
-                         check.add(signature, FLAG_NEW_ROW | FLAG_ROW_UNLINK, row=1,
+                         check.keyed(signature, FLAG_NEW_ROW | FLAG_ROW_UNLINK, row=1,
                                    head=check.extension), ERR_FLAGS,
                          probes=(signature,), rows=(build.buckets + 1,)))
     await check.run(Case("UNLINK with new row and row unlink",
-                         check.add(holder, FLAG_NEW_ROW | FLAG_ROW_UNLINK,
+                         check.keyed(holder, FLAG_NEW_ROW | FLAG_ROW_UNLINK,
                                    row=check.extension), ERR_FLAGS, probes=(holder,)))
     await check.finish()
 
@@ -343,49 +346,49 @@ async def row_checks(dut):
     # ADD to a named row at and past the build's extension rows
     for row in (limit, limit + 1, 0xFFFE):
         signature = check.fresh()
-        await check.run(Case(f"ADD to row 0x{row:x}", check.add(signature, row=row), ERR_ROW,
+        await check.run(Case(f"ADD to row 0x{row:x}", check.keyed(signature, row=row), ERR_ROW,
                              check.fix_add(signature), (signature,)))
     signature = check.fresh()
     home = check.table.placement(signature)[0]
     await check.run(Case("ADD to a row that wraps onto the home row",
-                         check.add(signature, row=check.alias(home)), ERR_ROW,
+                         check.keyed(signature, row=check.alias(home)), ERR_ROW,
                          check.fix_add(signature), (signature,), (home,)))
 
     # ADD with new row, the row or the expected head out of range
     link = check.extension
     signature = check.fresh(7, chained=True)
     await check.run(Case("ADD with new row to row 0x400",
-                         check.add(signature, FLAG_NEW_ROW, row=limit, head=link), ERR_ROW,
+                         check.keyed(signature, FLAG_NEW_ROW, row=limit, head=link), ERR_ROW,
                          check.fix_add(signature), (signature,)))
     for head in (limit, check.alias(build.buckets + link), 0xFFFE):
         signature = check.fresh(7, chained=True)
         await check.run(Case(f"ADD with new row and head 0x{head:x}",
-                             check.add(signature, FLAG_NEW_ROW, row=1, head=head), ERR_ROW,
+                             check.keyed(signature, FLAG_NEW_ROW, row=1, head=head), ERR_ROW,
                              check.fix_add(signature), (signature,),
                              (build.buckets + 1, check.bucket)))
 
     # UNLINK of a slot in a row out of range, one wrapping onto the holder's row
     holder = check.in_extension()
     for row in (limit, check.alias(holder.row), 0xFFFE):
-        await check.run(Case(f"UNLINK in row 0x{row:x}", check.add(holder, row=row,
+        await check.run(Case(f"UNLINK in row 0x{row:x}", check.keyed(holder, row=row,
                                                                    opcode=OP_UNLINK),
                              ERR_ROW, probes=(holder,), rows=(holder.row,)))
 
     # UNLINK of a row, the row or the expected head out of range
     for row in (limit, check.alias(build.buckets + link), 0xFFFE):
         await check.run(Case(f"row unlink of row 0x{row:x}",
-                             check.add(holder, FLAG_ROW_UNLINK, row=row, opcode=OP_UNLINK),
+                             check.keyed(holder, FLAG_ROW_UNLINK, row=row, opcode=OP_UNLINK),
                              ERR_ROW, probes=(holder,), rows=(check.bucket,)))
     for head in (limit, check.alias(check.bucket), 0xFFFE):
         await check.run(Case(f"row unlink with head 0x{head:x}",
-                             check.add(holder, FLAG_ROW_UNLINK, row=link, head=head,
+                             check.keyed(holder, FLAG_ROW_UNLINK, row=link, head=head,
                                        opcode=OP_UNLINK),
                              ERR_ROW, probes=(holder,), rows=(check.bucket,)))
 
     # The last extension row is accepted
     signature = check.fresh(7, chained=True)
     await check.run(Case("ADD with new row to the last row",
-                         check.add(signature, FLAG_NEW_ROW, row=limit - 1, head=link), 0,
+                         check.keyed(signature, FLAG_NEW_ROW, row=limit - 1, head=link), 0,
                          effect=lambda: check.table.add(signature, plan=(limit - 1, True, link)),
                          probes=(signature,)))
     await check.finish()
@@ -399,11 +402,11 @@ async def class_checks(dut):
     for class_index in (build.classes, 0xFF):
         signature = check.fresh()
         await check.run(Case(f"ADD of class {class_index}",
-                             check.add(signature, class_index=class_index), ERR_CLASS,
+                             check.keyed(signature, class_index=class_index), ERR_CLASS,
                              check.fix_add(signature), (signature,)))
         for opcode in (OP_UNLINK, OP_REBUILD, OP_INSERT, OP_SWAP):
             await check.run(Case(f"opcode {opcode} of class {class_index}",
-                                 check.add(member, class_index=class_index, opcode=opcode),
+                                 check.keyed(member, class_index=class_index, opcode=opcode),
                                  ERR_CLASS, probes=(member,)))
     await check.finish()
 
@@ -426,24 +429,24 @@ async def code_order(dut):
         ("flag bit 5 and an old commit",
          descriptor(OP_NOP, 0x20 | FLAG_COMMIT, generation=current), ERR_FLAGS, False),
         ("row unlink on UNLINK of the home row and class 9",
-         check.add(holder, FLAG_ROW_UNLINK, class_index=9, opcode=OP_UNLINK), ERR_FLAGS, False),
+         check.keyed(holder, FLAG_ROW_UNLINK, class_index=9, opcode=OP_UNLINK), ERR_FLAGS, False),
         ("new row with row 0xFFFF and head 0x7D0",
-         check.add(member, FLAG_NEW_ROW, head=2000), ERR_FLAGS, False),
+         check.keyed(member, FLAG_NEW_ROW, head=2000), ERR_FLAGS, False),
         ("flag bit 6 and REBUILD during a rebuild", None, ERR_FLAGS, False),
         ("commit of all ones and class 8",
-         check.add(member, FLAG_COMMIT, class_index=build.classes, generation=ALL_ONES),
+         check.keyed(member, FLAG_COMMIT, class_index=build.classes, generation=ALL_ONES),
          ERR_GENERATION, False),
         ("old commit and SWAP without a rebuild", None, ERR_GENERATION, False),
-        ("class 8 and row 0x400", check.add(member, class_index=build.classes, row=limit),
+        ("class 8 and row 0x400", check.keyed(member, class_index=build.classes, row=limit),
          ERR_CLASS, False),
         ("class 8 and INSERT without a rebuild",
-         check.add(member, class_index=build.classes, opcode=OP_INSERT), ERR_CLASS, False),
+         check.keyed(member, class_index=build.classes, opcode=OP_INSERT), ERR_CLASS, False),
         ("row 0x400 and a wrong head",
-         check.add(member, FLAG_NEW_ROW, row=limit, head=5), ERR_ROW, False),
+         check.keyed(member, FLAG_NEW_ROW, row=limit, head=5), ERR_ROW, False),
         ("row 0x7D0 and a record that no slot holds",
-         check.add(check.fresh(7, chained=True), row=2000, opcode=OP_UNLINK), ERR_ROW, False),
+         check.keyed(check.fresh(7, chained=True), row=2000, opcode=OP_UNLINK), ERR_ROW, False),
         ("head 0x400 and row unlink of a row off the chain",
-         check.add(holder, FLAG_ROW_UNLINK, row=link + 1, head=limit, opcode=OP_UNLINK),
+         check.keyed(holder, FLAG_ROW_UNLINK, row=link + 1, head=limit, opcode=OP_UNLINK),
          ERR_ROW, False),
     ]
     for name, image, intended, read_error in cases:
@@ -486,7 +489,7 @@ async def unused_fields(dut):
                          probes=(member,)))
     signature = check.fresh()
     await check.run(Case("ADD without new row and head 0x2000",
-                         noisy(check.add(signature, head=wild)), 0,
+                         noisy(check.keyed(signature, head=wild)), 0,
                          effect=lambda: check.table.add(signature), probes=(signature,)))
 
     # Delete, then clear the slot with the expected head ignored
@@ -497,7 +500,7 @@ async def unused_fields(dut):
                                           wild, signature.delete_gen)), 0,
                          probes=(signature,)))
     await check.run(Case("UNLINK of a slot with head 0x2000",
-                         noisy(check.add(signature, head=wild, opcode=OP_UNLINK)), 0,
+                         noisy(check.keyed(signature, head=wild, opcode=OP_UNLINK)), 0,
                          effect=lambda: check.table.unlink(signature),
                          probes=(signature, holder)))
 

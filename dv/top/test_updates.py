@@ -273,7 +273,7 @@ async def reset_mid_ring(dut):
     for signature in kept:
         signature.add_gen = 2
     updates = Updates(env, rng, signatures)
-    env.generations = (1,)
+    env.generations = (1, 2)
     updates.start()
     await env.add_through_ring(kept, generation=2)
     env.generations = (2,)
@@ -281,6 +281,8 @@ async def reset_mid_ring(dut):
     await updates.stop()
     env.compare_tables()
     found = {sig for slot in env.done for sig, _, _ in slot.report["entries"]}
-    if not found <= {s.sig_id for s in kept}:
-        raise AssertionError(f"records of the ring before the reset reported: "
-                             f"{sorted(found - {s.sig_id for s in kept})}")
+    wanted = {s.sig_id for s in kept}
+    dut._log.info(f"{len(found)} of the {len(wanted)} records added after the reset reported")
+    if not found or not found <= wanted:
+        raise AssertionError(f"reported {sorted(found)} after the reset, expected only "
+                             f"{sorted(wanted)}")
