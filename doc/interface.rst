@@ -442,6 +442,11 @@ extension row ``row`` from the chain: the predecessor is the expected head
 (0xFFFF for the home row), whose link must point at ``row``, and the
 predecessor's link becomes the removed row's link.
 
+REBUILD completes when the clear of the spare filter starts. The clear takes
+one cycle per 64-bit word of a filter segment, and filter writes of later
+descriptors wait for it to end, so an INSERT or ADD that follows at once sets
+its bits after the clear.
+
 SWAP publishes the new filter map to ingress and completes only when no beat
 that carries the old map can still reach the filter read. Descriptors after a
 SWAP run only once it completes, so an ADD after a SWAP sets bits in the
