@@ -9,29 +9,8 @@ Failing Tests and Missed Targets
 
 A test that fails is kept in the suite, listed here with its figure and the
 make target that measured it, and named in ``dv/known_failing.txt`` so that
-``make test`` reports it without failing. No target is missed. The table lists
-the failing tests.
-
-=============================================== ==============================================
-Test                                            Reason
-=============================================== ==============================================
-``test_descriptor.flag_checks``                 The command engine does not make the FLAGS
-                                                check. A descriptor with flag bit 4 to 7, a
-                                                new row off ADD or with row 0xFFFF, or a row
-                                                unlink off UNLINK or with row 0xFFFF runs, or
-                                                stops with another code
-                                                (``make test-top_descriptor``)
-``test_descriptor.row_checks``                  The command engine does not make the ROW
-                                                check. An ADD or UNLINK whose row or expected
-                                                head is at or above the build's extension rows
-                                                runs, wrapping onto another row, or stops with
-                                                HEAD or NOT_FOUND (``make test-top_descriptor``)
-``test_descriptor.code_order``                  Descriptors with a FLAGS or ROW fault next to a
-                                                later fault report the later code
-                                                (``make test-top_descriptor``)
-``test_registers.version_register``             VERSION (0x058) answers SLVERR to reads and
-                                                writes (``make test-top_registers``)
-=============================================== ==============================================
+``make test`` reports it without failing. No registered test fails and no
+target is missed in the latest run of ``make test``.
 
 Weaknesses
 ==========

@@ -29,6 +29,7 @@ module dmsn_command_checker
     input logic                                      engine_fetch_pop,
     input descriptor_fields_t                        descriptor_fields,
     input logic                                      descriptor_failed,
+    input engine_status_t                            command_regs_status,
     input logic                                      buffer_push,
     input logic               [      COUNT_BITS-1:0] buffer_count_q,
     input logic               [      COUNT_BITS-1:0] reserved_q,
@@ -164,6 +165,11 @@ module dmsn_command_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     command_tracker_valid |-> int'(command_tracker_request.row) < ROWS);
 
+  // A stopped engine always shows its error code
+  stopped_with_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_regs_status.state == ENGINE_STOPPED |-> command_regs_status.error != ERR_NONE);
+
   // Nothing runs before the initialization sweep is done
   quiet_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,6 +214,7 @@ bind dmsn_command dmsn_command_checker u_command_checker (
     .engine_fetch_pop               (engine_fetch_pop),
     .descriptor_fields              (descriptor_q.fields),
     .descriptor_failed              (command_causes[CAUSE_DESCRIPTOR_FAILED]),
+    .command_regs_status            (command_regs_status),
     .buffer_push                    (u_fetch.buffer_push),
     .buffer_count_q                 (u_fetch.buffer_count_q),
     .reserved_q                     (u_fetch.reserved_q),

@@ -625,9 +625,15 @@ module dmsn_command
     end
   end
 
+  // The code is shown from the failing cycle on, so STATUS never reads
+  // stopped without it
+  command_error_e status_error;
+
+  assign status_error = (execute_state_q == EXECUTE_FAIL) ? error_code_q : error_q;
+
   assign command_regs_status = '{
           state: engine_state,
-          error: error_q,
+          error: status_error,
           ring_consumer: consumer_q,
           current_gen: current_gen_q,
           map: map_q
