@@ -90,6 +90,7 @@ set_memory_limit 8192
 # Registers store the value of the RTL, never its complement, so that the
 # equivalence check can pair them by name
 set_design_rules -same_polarity
+set_reset_inputs rst_n
 
 set read_options [list -top $top]
 foreach name $defines {

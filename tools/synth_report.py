@@ -15,7 +15,6 @@ import sys
 
 MACROS = ("fakeregfile_64x64", "fakeram7_256x32")
 FLOP_PREFIX = "DFF"
-PATH_LIMIT = 12
 
 
 class ReportError(Exception):
@@ -151,7 +150,7 @@ CHECK_OTHER = (
     re.compile(r"\s+-?[\d.]+\s+-?[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ .*"),
     re.compile(r"\s+-?[\d.]+\s+arrival at \S+ .*"),
     re.compile(r"\s+-?[\d.]+\s+required$"),
-    re.compile(r"\s+-?[\d.]+\s+slack \((violated|MET)\)$"),
+    re.compile(r"\s+-?[\d.]+\s+slack \((violated|MET|met)\)$"),
     re.compile(r"$"),
 )
 ENDPOINT = re.compile(r"Endpoint (\S+), slack (-?[\d.]+)$")
@@ -228,10 +227,10 @@ def by_unit(paths):
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-def print_groups(title, paths):
+def print_groups(title, paths, limit=None):
     print(f"  {title}")
     print(f"    {'from unit':<16} {'to unit':<16} {'paths':>5} {'worst slack':>12}")
-    for (start, end), (count, worst) in by_unit(paths)[:PATH_LIMIT]:
+    for (start, end), (count, worst) in by_unit(paths)[:limit]:
         print(f"    {start:<16} {end:<16} {count:>5} {worst:>12.1f}")
 
 
