@@ -217,6 +217,48 @@ Release      8 to 9  Reorder read-ahead, retire, drain, report slot, header,
                      output FIFO, beat sent (large and small builds)
 ============ ======= ==========================================================
 
+Hit Path Latency
+================
+
+The table follows one candidate that hits in the record cache, from the cycle
+in which the input accepts a packet's last beat (cycle 0) to the cycle in
+which the last beat of the packet's report leaves. Each row gives the cycles
+from the first valid cycle at one unit boundary to the first valid cycle at
+the next, counted from the RTL. The same counts were seen at the unit
+boundaries of the isolated packet of the all-hit latency test.
+
+================== ============ ======= =======================================
+From               To           Cycles  Stages
+================== ============ ======= =======================================
+``s_axis``         Window       4       Ingress S0 to S4
+Window             Hash         1       History select and fold
+Hash               Bloom array  2       Products, prefix XOR
+Bloom array        Collector    4       Crossbar, RAM read, bit select, AND
+Collector          Tracker      5       FIFO write, head read, next hit, window
+                                        gather, bucket hash, skid
+Tracker            Cache        3       Bucket read, fingerprint compares,
+                                        resolve and lookup register
+Cache              Comparator   3       Tag compare and miss table, data RAM
+                                        read, lane register
+Comparator         Tracker      5       Input register, parse, offset and
+                                        depth, byte compares (window from
+                                        history), combine and result register
+Tracker            Release      3       Entry update, finished-entry pick,
+                                        reorder write register
+Release            ``m_axis``   8       Read-ahead, retire, drain, report slot,
+                                        header, output FIFO, first report beat
+Report beats                    0 or 2  Further report beats: none in the
+                                        large build, two in the small build
+Total                           38, 40  Large build, small build
+================== ============ ======= =======================================
+
+The all-hit latency figure is larger than this sum, because the candidates of
+one packet leave the collector one a cycle and the latest candidate of a
+packet with several true matches waits behind the others. The test's worst
+packet adds 8 cycles in the large build and 7 in the small build, which
+leaves 2 and 1 cycles of the 48-cycle target. A stage added on this path
+must be paid for by a stage removed elsewhere on it.
+
 Budgets
 =======
 
