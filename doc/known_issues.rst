@@ -40,6 +40,29 @@ Empty packets                                   A packet of zero bytes costs one
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table
                                                 was committed
+Timing margin                                   The clock is met by the synthesis estimate of
+                                                the layout at the slow corner, by 38 ps in the
+                                                small build (record cache first stage, tag
+                                                compare to waiting-list allocation) and 18 ps
+                                                in the large build (tracker match store read
+                                                address). No layout of a full-size build was
+                                                run to confirm it (``make synth``)
+Unbuffered paths                                Timed as synthesis writes it, before any buffer
+                                                is added, the netlist misses the clock on nets
+                                                of high fan-out, down to -1,716 ps (small) and
+                                                -7,062 ps (large, history read address to 32
+                                                macros). Layout must build buffer trees on
+                                                them (``make synth``)
+Hold and reset timing                           Synthesis times setup at one corner only. Hold
+                                                and the minimum port delays, and recovery and
+                                                removal of the reset, which the constraints
+                                                leave untimed until the clock tree is built, are
+                                                checked in layout alone
+Memory limit                                    Synthesis builds arrays of up to 8,192 bits
+                                                from flops, to keep the record cache's tag store
+                                                in flops. Another array of 4,097 to 8,192 bits
+                                                that does not use a RAM wrapper would also
+                                                become flops without stopping the run
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided
@@ -50,14 +73,8 @@ The table lists what the block does not yet provide.
 =============================================== ==============================================
 Item                                            Reason
 =============================================== ==============================================
-``make synth`` and ``make pnr``                 Synthesis of the full-size design with timing,
-                                                place and route of the layout build,
+``make pnr``                                    Place and route of the layout build,
                                                 equivalence of the routed netlist and the
-                                                gate-level reset test are not scripted yet.
-                                                Unit synthesis trials were run by hand and are
-                                                not recorded as results
-Timing of the record cache                      The tag compare, fill-table search and
-                                                allocation share one stage, which may not fit
-                                                2.5 ns. No synthesis of the cache was run
+                                                gate-level reset test are not scripted yet
 Murphi models in CI                             ``make model`` runs outside CI by design
 =============================================== ==============================================

@@ -72,6 +72,7 @@ integration runs (`.ci/run`). Python packages are listed in
 | `make formal` | SymbiYosys properties of the tracker and release on the layout build |
 | `make coverage` | Line and branch coverage of every registered test on Verilator     |
 | `make model` | The Murphi models of the update protocol (not in CI)                   |
+| `make synth` | Synthesis of the large and small builds at the slow corner with the RAM macros, and a summary of area and timing (not in CI); `make synth-BUILD` for one build |
 
 The tools that run each step, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -97,9 +98,23 @@ latest run on this repository. Targets are those of the requirements.
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 2 proved, 15 bounded at 14 to 24 cycles | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
+| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +18 / +38 ps | `make synth` |
 
-Synthesis with timing, place and route, and equivalence of the routed
-netlist are not run yet. The known issues and weaknesses are listed in
+The slack is the synthesis estimate of the layout (wires, clock tree,
+buffers at the ports and on wide nets) on ASAP7 at the slow corner, with the
+RAM arrays of 4,096 bits or more mapped to the platform's register-file
+macros. The table gives the size of each build from the same runs
+(`make synth-layout` for the layout build). Standard-cell area leaves out the
+macros.
+
+| Build  | Cells   | Standard-cell area (um2) | Flops   | fakeregfile_64x64 | fakeram7_256x32 | Worst slack (ps) | Make target |
+|--------|---------|--------------------------|---------|-------------------|-----------------|------------------|-------------|
+| large  | 863,176 | 124,528                  | 146,254 | 4,397             | 0               | +18              | `make synth` |
+| small  | 351,512 | 50,997                   | 65,854  | 1,704             | 0               | +38              | `make synth` |
+| layout | 255,377 | 41,043                   | 73,383  | 44                | 0               | +91              | `make synth-layout` |
+
+Place and route and equivalence of the routed netlist are not run yet. The
+known issues and weaknesses are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
