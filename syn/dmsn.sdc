@@ -34,12 +34,12 @@ set_false_path -from [get_ports rst_n]
 # untimed before placement, because the synchronized reset is one unbuffered
 # net until layout builds its tree. The layout flow sets time_reset_paths to 1
 # (or DMSN_TIME_RESET_PATHS in the environment) from clock tree synthesis on.
-if {![info exists time_reset_paths]} {
-  set time_reset_paths 0
+if {![info exists ::time_reset_paths]} {
+  set ::time_reset_paths 0
   if {[info exists ::env(DMSN_TIME_RESET_PATHS)]} {
-    set time_reset_paths $::env(DMSN_TIME_RESET_PATHS)
+    set ::time_reset_paths $::env(DMSN_TIME_RESET_PATHS)
   }
 }
-if {!$time_reset_paths} {
+if {!$::time_reset_paths} {
   set_false_path -to [all_registers -async_pins]
 }
