@@ -50,14 +50,20 @@ Bloom array     ``dmsn_bloom``     9 filters x 8 segments x (2 x copies + 1) RAM
 Collector       ``dmsn_collector`` Hit FIFO
 History         ``dmsn_history``   Line RAM (two read copies), packet table
 Tracker         ``dmsn_tracker``   Bucket table RAM, entries, match store
-Cache           ``dmsn_cache``     Tags, data RAM with two read ports, fill table, landing
-                                   buffers
+Cache           ``dmsn_cache``     Tags in flops, data RAM with two read ports, fill table,
+                                   landing buffers
 Comparator      ``dmsn_compare``   Pipeline flops
 Release         ``dmsn_release``   Reorder RAM, two report slots
 Command engine  ``dmsn_command``   Descriptor prefetch buffer
 AXI read port   ``dmsn_axi_read``  Flops
 Registers       ``dmsn_regs``      Flops, counter snapshot
 =============== ================== =========================================================
+
+The record cache keeps its tags in flops, not in a RAM macro, because both
+lookup lanes compare all four ways of their set in the cycle of the lookup,
+and a macro gives one registered read a cycle. The large build's 8,192 tag
+bits are the largest memory built from flops, and synthesis is allowed
+exactly that size.
 
 Unit Interfaces
 ===============
