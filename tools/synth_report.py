@@ -140,6 +140,23 @@ def parse_cells(folder):
     }
 
 
+MEMORY_LINE = re.compile(r"\S+ (\S+): \d+ x \d+ = (\d+) bits, .*")
+
+
+def parse_memories(folder):
+    path, lines = read(folder, "memories.txt")
+    memories = []
+    for number, line in enumerate(lines, 1):
+        match = MEMORY_LINE.match(line)
+        if match:
+            memories.append((int(match.group(2)), match.group(1)))
+        elif not line.startswith("# generated-by: "):
+            unparsed(path, number, line)
+    if not memories:
+        raise ReportError(f"{path}: no memory")
+    return max(memories)
+
+
 # ----------------------------------------------------------------------------
 # Paths
 # ----------------------------------------------------------------------------
@@ -236,12 +253,16 @@ def print_groups(title, paths, limit=None):
 
 
 def summary(folder):
+    netlists = [path for path in folder.glob("dmsn_top_*.v") if path.stat().st_size]
+    if len(netlists) != 1:
+        raise ReportError(f"{folder}: expected one netlist, found {len(netlists)}")
     log = parse_log(folder)
     results = parse_results(folder)
     cells = parse_cells(folder)
     estimate = parse_estimate(folder)
     worst = parse_checks(folder, "checks.txt")
     units = parse_checks(folder, "checks_by_unit.txt")
+    memory_bits, memory_name = parse_memories(folder)
 
     if cells["cells"] != results["cells"] or cells["flops"] != results["registers"]:
         raise ReportError(f"{folder}: cell or flop count differs between reports")
@@ -253,6 +274,7 @@ def summary(folder):
     print(f"  {'total area with macros (um2)':<34} {cells['area']:>12,.1f}")
     print(f"  {'macros':<34} {macros}")
     print(f"  {'flops':<34} {cells['flops']:>12,}")
+    print(f"  {'largest memory in flops (bits)':<34} {memory_bits:>12,} {memory_name}")
     print(f"  {'clock period (ps)':<34} {log['period']:>12}")
     print(f"  {'worst setup slack, layout estimate':<34} {log['estimate_slack']:>12.1f}")
     print(f"  {'worst setup slack, unbuffered':<34} {results['worst_slack']:>12.1f}")
