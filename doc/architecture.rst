@@ -230,8 +230,10 @@ The table follows one candidate that hits in the record cache, from the cycle
 in which the input accepts a packet's last beat (cycle 0) to the cycle in
 which the last beat of the packet's report leaves. Each row gives the cycles
 from the first valid cycle at one unit boundary to the first valid cycle at
-the next, counted from the RTL. The same counts were seen at the unit
-boundaries of the isolated packet of the all-hit latency test.
+the next, counted from the RTL. The totals equal the latency of the isolated
+packet that the all-hit latency test prints, 38 cycles in the large build
+(``make test-top_figures_large``) and 40 in the small build
+(``make test-top_figures``).
 
 ================== ============ ======= =======================================
 From               To           Cycles  Stages
