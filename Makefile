@@ -7,7 +7,9 @@ BUILD_DIR   := build
 JOBS        ?= $(shell nproc)
 
 include tools/flow.mk
+include tools/layout.mk
 include dv/tests.mk
+include dv/gate/gate.mk
 
 .PHONY: all lint test elab model synth pnr clean hash-tables
 all: lint test elab
