@@ -24,7 +24,7 @@ export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # left empty
 export ADDITIONAL_LEFS        = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS        = $(LIB_DIR)/fakeregfile_64x64.lib
-export GDS_ALLOW_EMPTY        = fakeram.* fakeregfile.*
+export GDS_ALLOW_EMPTY        = fake(ram|regfile).*
 export MACRO_PLACE_HALO       = 5 5
 
 # ----------------------------------------------------------------------------
