@@ -22,7 +22,6 @@ SYNTH_SDC       ?= syn/dmsn.sdc
 SYNTH_THREADS   ?= 3
 
 FLOW_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-MACRO_LIB       := $(FLOW_LIB_DIR)/fakeregfile_64x64.lib
 
 # Gate-level simulation with the cell models' timing left out
 SIM_PLAIN       := poppy sim --timescale 1ns/1ps
@@ -72,7 +71,9 @@ pnr-%:
 # The checker refuses inputs in its working folder, so they sit one folder
 # below it. Only exit 0 is a pass, because a fault can also end in exit 2.
 EQ_BUDGET_S     ?= 1800
-EQ_LIBS         := $(wildcard $(FLOW_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) $(MACRO_LIB)
+# The macro is known to both sides by the reference's box file alone, since
+# the checker refuses a box that shadows a library cell
+EQ_LIBS         := $(wildcard $(FLOW_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 comma           := ,
 space           := $(subst ,, )
 EQ_LIB_LIST     := $(subst $(space),$(comma)$(space),$(foreach lib,$(EQ_LIBS),'$(lib)'))

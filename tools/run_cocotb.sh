@@ -26,9 +26,16 @@ export DMSN_ROOT=$root
 seed=${SEED:-1}
 export COCOTB_RANDOM_SEED=$seed
 
+# A gate netlist starts from X (START=unknown), which is also far faster
+# there than the random two-state start
+start_options=(--two-state=random:"$seed" --two-state-module "$toplevel")
+if [ "${START:-random}" = unknown ]; then
+  start_options=()
+fi
+
 cd "$outdir"
 poppy sim --timescale 1ns/1ps \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
-  --two-state=random:"$seed" --two-state-module "$toplevel" \
+  "${start_options[@]}" \
   -F "$root/$filelist" "$@" --top "$toplevel" > sim.log 2>&1 || true
 tail -n 40 sim.log
