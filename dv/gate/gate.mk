@@ -30,7 +30,7 @@ gate-files:
 # ----------------------------------------------------------------------------
 gate-scan:
 	@rm -rf $(GATE_DIR)/scan
-	@SEED=1 $(SIM_COCOTB) $(GATE_DIR)/scan dmsn_top_layout dv/gate test_gate_scan \
+	@SEED=1 START=unknown $(SIM_COCOTB) $(GATE_DIR)/scan dmsn_top_layout dv/gate test_gate_scan \
 	  $(GATE_DIR)/netlist.f $(SIM_GATE_OPTIONS) > $(GATE_DIR)/scan.log 2>&1 || true
 	python3 scripts/check_results.py dv/known_failing.txt $(GATE_DIR)/scan/results.xml
 

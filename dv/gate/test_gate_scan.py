@@ -3,9 +3,22 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import Timer
 
-from dmsn_env import Env, finish, watchdog
+from dmsn_env import CLOCK_NS, Env, finish, watchdog
 from dmsn_tables import BUILDS, Signature
+
+
+async def clocks_in_reset(dut, cycles=4):
+    # The netlist starts from X, and the bus models sample the outputs on the
+    # first edge, so a few edges are given in reset before they start.
+    dut.rst_n.value = 0
+    for _ in range(cycles):
+        dut.clk.value = 0
+        await Timer(CLOCK_NS / 2, "ns")
+        dut.clk.value = 1
+        await Timer(CLOCK_NS / 2, "ns")
+    dut.clk.value = 0
 
 
 def expect_found(env, number, wanted):
@@ -20,6 +33,7 @@ def expect_found(env, number, wanted):
 # figures: 4-byte beats, classes of 2 and 4 bytes, 16 flows.
 @cocotb.test()
 async def ring_add_scan(dut):
+    await clocks_in_reset(dut)
     env = Env(dut, seed=cocotb.RANDOM_SEED, build=BUILDS["layout"])
     cocotb.start_soon(watchdog(dut, 200000))
     await env.reset()
