@@ -40,6 +40,32 @@ Empty packets                                   A packet of zero bytes costs one
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table
                                                 was committed
+Layout by unit                                  The layout build synthesizes to about 260,000
+                                                cells, so its 13 units are laid out apart and
+                                                the wiring between them and the reset
+                                                synchronizer are not laid out. Each unit's
+                                                ports are timed with the port budgets of the
+                                                constraints (500 ps maximum, 50 ps minimum),
+                                                not with its neighbours' paths. The Bloom and
+                                                history units are laid out whole at over
+                                                40,000 cells each (``make pnr``)
+Reset timing of the units                       A unit's ``rst_n`` carries the synchronized
+                                                reset, and the constraints take every path
+                                                from the ``rst_n`` port out of timing, so
+                                                recovery and removal are not timed in the unit
+                                                layouts (``make pnr``)
+Gate-level coverage                             The gate-level scan test and reset check run on
+                                                the synthesized netlist of the whole build. The
+                                                routed unit netlists are covered by the
+                                                equivalence check alone, and the scan test is
+                                                one directed case (``make gate``)
+Macro views                                     The RAM macro has no GDS and one typical-corner
+                                                Liberty view, which serves both layout corners.
+                                                The gate-level runs use the testbench's own
+                                                model of it
+Equivalence claim                               The routed units are proved in mode replace
+                                                with free registers, and clock crossings and
+                                                glitches are not checked (``make pnr``)
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided
@@ -50,12 +76,9 @@ The table lists what the block does not yet provide.
 =============================================== ==============================================
 Item                                            Reason
 =============================================== ==============================================
-``make synth`` and ``make pnr``                 Synthesis of the full-size design with timing,
-                                                place and route of the layout build,
-                                                equivalence of the routed netlist and the
-                                                gate-level reset test are not scripted yet.
-                                                Unit synthesis trials were run by hand and are
-                                                not recorded as results
+``make synth``                                  Synthesis of the full-size design with timing
+                                                is not scripted yet. Unit synthesis trials were
+                                                run by hand and are not recorded as results
 Timing of the record cache                      The tag compare, fill-table search and
                                                 allocation share one stage, which may not fit
                                                 2.5 ns. No synthesis of the cache was run

@@ -54,7 +54,12 @@ updates.
 | layout | 4              | 16    | 8               | 16             | rtl/dmsn_layout.f  | dmsn_top_layout   |
 
 The layout build is a reduced size of the same RTL for place-and-route
-trials.
+trials. It still synthesizes to about 260,000 cells, so `make pnr` lays it
+out unit by unit (its 13 units below `dmsn_top`), each from the same layout
+settings (`syn/layout/config.mk`) and the same constraints as synthesis
+(`syn/dmsn.sdc`), at 400 MHz and at the slow (WC) and fast (BC) corners of
+the ASAP7 platform. The gate-level checks run on the netlist of the whole
+build.
 
 ## Build and test
 
@@ -72,6 +77,8 @@ integration runs (`.ci/run`). Python packages are listed in
 | `make formal` | SymbiYosys properties of the tracker and release on the layout build |
 | `make coverage` | Line and branch coverage of every registered test on Verilator     |
 | `make model` | The Murphi models of the update protocol (not in CI)                   |
+| `make pnr`   | Layout of the layout build unit by unit at both corners, equivalence of each routed unit, and `make gate` (not in CI) |
+| `make gate`  | The gate-level scan test and reset check of the layout build's netlist (not in CI) |
 
 The tools that run each step, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -97,9 +104,17 @@ latest run on this repository. Targets are those of the requirements.
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 2 proved, 15 bounded at 14 to 24 cycles | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
+| Layout build laid out by unit: standard cells, macros, area with macros | none set | 367,571 cells, 44 macros, 60,378 um2 | `make pnr` |
+| Nets routed, nets left open | every net routed | 376,791 routed, 0 open | `make pnr` |
+| Router DRC violations | 0 | 0 | `make pnr` |
+| Worst setup slack at 400 MHz, WC / BC | >= 0 | 574.0 / 1315.5 ps | `make pnr` |
+| Worst hold slack, WC / BC | >= 0 | 12.4 / 7.2 ps | `make pnr` |
+| Routed units proved equal to their RTL | every unit, exit 0 | 13 of 13 | `make pnr` |
+| Directed scan on the synthesized netlist, reports checked | pass | pass | `make gate` (run by `make pnr`) |
+| Control outputs known after reset from X, synthesized netlist | every one | all 10 in each of the 200 cycles after reset | `make gate` (run by `make pnr`) |
 
-Synthesis with timing, place and route, and equivalence of the routed
-netlist are not run yet. The known issues and weaknesses are listed in
+Synthesis with timing of the large and small builds is not run yet. The
+known issues and weaknesses are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
