@@ -184,6 +184,15 @@ class Env:
         if wait_init:
             await self.wait_init()
 
+    async def restart(self, cycles=8):
+        """Reset under traffic, then configure and reload before the queue goes on."""
+        waiting = self.queue
+        self.queue = collections.deque()
+        await self.reset(cycles)
+        await self.configure(self.model.chain_limit, self.first_match)
+        await self.reload()
+        self.queue = waiting
+
     def flush(self):
         """Drop everything in flight, as a reset does."""
         self.current = None
@@ -333,6 +342,13 @@ class Env:
     async def backdoor(self):
         await self.load_filters()
         await self.load_buckets()
+
+    async def reload(self):
+        """Load every linked row and every filter again, as after a reset."""
+        self.table.dirty_rows = {row for row, r in enumerate(self.table.rows)
+                                 if any(r.slots) or r.next is not None}
+        self.table.dirty_filters = set(range(self.build.filters))
+        await self.backdoor()
 
     # ---------------------------------------------------------------- ring
 

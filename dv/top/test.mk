@@ -56,3 +56,10 @@ top_line_rate_long_large_TOP    := dmsn_top_large
 top_line_rate_long_large_DIR    := dv/top
 top_line_rate_long_large_MODULE := test_line_rate_long_large
 top_line_rate_long_large_FILES  := dv/top/large.f
+
+TESTS += top_random_large
+top_random_large_TOP    := dmsn_top_large
+top_random_large_DIR    := dv/top
+top_random_large_MODULE := test_random_large
+top_random_large_FILES  := dv/top/large.f
+top_random_large_SEED   := 11

@@ -100,10 +100,7 @@ async def reset_mid_traffic(dut):
         raise AssertionError("CHAIN_LIMIT written in the first cycle after reset was lost")
     env.model.chain_limit = 3
     await env.configure(chain_limit=3)
-    env.table.dirty_rows = {row for row, r in enumerate(env.table.rows)
-                            if any(r.slots) or r.next is not None}
-    env.table.dirty_filters = set(range(env.build.filters))
-    await env.backdoor()
+    await env.reload()
     await ClockCycles(dut.clk, 50)
     mixed_traffic(env, signatures, rng, 40)
     await finish(env)
