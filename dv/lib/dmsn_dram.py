@@ -21,14 +21,21 @@ class Request:
         self.size = size
         self.due = due
         self.order = order
+        self.data = None
 
 
 class DmsnDram(Reset):
-    """Answers each read after its own latency, oldest first within one ID."""
+    """Answers each read after its own latency, oldest first within one ID.
+
+    With snapshot set, a read returns the memory as it was when the request was
+    taken, as a read already on its way in a real DRAM does.
+    """
 
     def __init__(self, dut, image, clock, reset, latency=(100, 400), seed=0, prefix="m_axi"):
         super().__init__()
         self.image = image
+        self.snapshot = False
+        self.requests = []
         self.clock = clock
         self.latency = latency
         self.latency_by_id = {}
@@ -79,8 +86,11 @@ class DmsnDram(Reset):
                                            f"size, burst, cache, prot {fields}")
                 request = Request(arid, int(ar.araddr), int(ar.arlen) + 1, 1 << int(ar.arsize),
                                   self.cycle + self.draw_latency(arid), self.order)
+                if self.snapshot:
+                    request.data = self.read_beats(request)
                 self.order += 1
                 self.reads += 1
+                self.requests.append((self.cycle, arid, request.address))
                 self.pending.append(request)
 
             # Answer one due request whenever the R channel is idle
@@ -95,19 +105,25 @@ class DmsnDram(Reset):
                     self.pending.remove(request)
                     self.answer(request)
 
-    def answer(self, request):
+    def read_beats(self, request):
+        beats = []
         address = request.address
-        for index in range(request.beats):
+        for _ in range(request.beats):
             word = (address // self.byte_lanes) * self.byte_lanes
+            if self.image.has_error(word, self.byte_lanes):
+                beats.append((SLVERR, 0))
+            else:
+                beats.append((0, int.from_bytes(self.image.read(word, self.byte_lanes), "little")))
+            address += request.size
+        return beats
+
+    def answer(self, request):
+        beats = request.data if request.data is not None else self.read_beats(request)
+        for index, (resp, data) in enumerate(beats):
             r = self.r_channel._transaction_obj()
             r.rid = request.arid
             r.rlast = int(index == request.beats - 1)
-            if self.image.has_error(word, self.byte_lanes):
-                r.rresp = SLVERR
-                r.rdata = 0
-                self.errors += 1
-            else:
-                r.rresp = 0
-                r.rdata = int.from_bytes(self.image.read(word, self.byte_lanes), "little")
+            r.rresp = resp
+            r.rdata = data
+            self.errors += resp == SLVERR
             self.r_channel.send_nowait(r)
-            address += request.size

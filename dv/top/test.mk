@@ -63,3 +63,16 @@ top_random_large_DIR    := dv/top
 top_random_large_MODULE := test_random_large
 top_random_large_FILES  := dv/top/large.f
 top_random_large_SEED   := 11
+
+TESTS += top_beats_large
+top_beats_large_TOP    := dmsn_top_large
+top_beats_large_DIR    := dv/top
+top_beats_large_MODULE := test_beats_large
+top_beats_large_FILES  := dv/top/large.f
+top_beats_large_SEED   := 3
+
+TESTS += top_corners
+top_corners_TOP    := dmsn_top_small
+top_corners_DIR    := dv/top
+top_corners_MODULE := test_corners
+top_corners_FILES  := dv/top/small.f
