@@ -40,6 +40,22 @@ Empty packets                                   A packet of zero bytes costs one
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table
                                                 was committed
+Large-build random traffic                      The large build runs the random traffic, error
+                                                and reset runs on one seed each, with fewer
+                                                packets than the small build, and the
+                                                heavy-backpressure run only on the small build
+                                                (``make test-top_random_large``)
+Queue sizes at the ports                        The interface specification gives no reorder or
+                                                tracker size. The reorder test checks only that
+                                                the candidate count stands still while input
+                                                stalls grow, and the tracker test logs the fills
+                                                seen in one DRAM latency without checking them
+                                                (``make test-top_corners``)
+Shared fills                                    The interface specification allows but does not
+                                                require misses to one record to share a fill,
+                                                so the merged-miss test checks the reports and
+                                                only logs the fill count
+                                                (``make test-top_corners``)
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided

@@ -133,6 +133,26 @@ async def match_across_segments(dut):
     plan.send(env.traffic.segment(flow, filler(rng, 40) + text[:30]))
     plan.send(env.traffic.segment(flow, b""))
     plan.send(env.traffic.segment(flow, text[30:]), (signatures[-1].sig_id, len(text) - 31))
+
+    # Two flows interleaved segment by segment
+    shorter, longer = sent_text(signatures[2]), sent_text(signatures[3])
+    for cut in (1, 5, 9, 15):
+        plan.send(env.traffic.segment(flow + 1, shorter[:cut]))
+        plan.send(env.traffic.segment(flow + 2, longer[:2 * cut]))
+        plan.send(env.traffic.segment(flow + 1, shorter[cut:]),
+                  (signatures[2].sig_id, len(shorter) - cut - 1))
+        plan.send(env.traffic.segment(flow + 2, longer[2 * cut:]),
+                  (signatures[3].sig_id, len(longer) - 2 * cut - 1))
+    flow += 2
+
+    # A new flow carries only its own bytes, although the byte before them
+    # ends the packet just sent
+    for signature in signatures[1:]:
+        text = sent_text(signature)
+        flow += 1
+        plan.send(env.traffic.beats(filler(rng, 20) + text[:1]))
+        plan.send(env.traffic.segment(flow, text[1:-1]))
+        plan.send(env.traffic.segment(flow, text[-1:]))
     await finish(env)
     plan.check()
 
@@ -226,6 +246,12 @@ async def partial_last_beats(dut):
         matches = [(edge.sig_id, len(text) - 1)] if full_beats else []
         plan.send(junk_after(env.traffic.beats(text), JUNK, empty_beat=bool(full_beats)),
                   *matches)
+
+    # The cut at the largest packet falls inside a match
+    largest = env.build.largest_packet
+    for extra in (0, 1, width - 1):
+        text = filler(rng, largest - 4) + b"EDGE" + b"TRAPEDGE"[:extra]
+        plan.send(junk_after(env.traffic.beats(text), JUNK), (edge.sig_id, largest - 1))
 
     # One flow cut at every kept length, with a signature across most cuts
     stream = b"".join(sent_text(carry) + filler(rng, rng.randrange(4)) for _ in range(120))

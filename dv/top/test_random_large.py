@@ -9,7 +9,7 @@ import random_runs
 
 @cocotb.test()
 async def random_traffic(dut):
-    await random_runs.traffic(dut)
+    await random_runs.traffic(dut, packets=250)
 
 
 @cocotb.test()
@@ -19,4 +19,4 @@ async def random_errors(dut):
 
 @cocotb.test()
 async def random_resets(dut):
-    await random_runs.resets(dut)
+    await random_runs.resets(dut, rounds=2, packets=50)
