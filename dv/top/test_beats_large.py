@@ -247,6 +247,11 @@ async def partial_last_beats(dut):
         plan.send(junk_after(env.traffic.beats(text), JUNK, empty_beat=bool(full_beats)),
                   *matches)
 
+    # Reports of every size, up to three beats and the overflow
+    for count in range(18):
+        text = b"".join(filler(rng, rng.randrange(1, 9)) + b"EDGE" for _ in range(count))
+        plan.send(env.traffic.beats(text))
+
     # The cut at the largest packet falls inside a match
     largest = env.build.largest_packet
     for extra in (0, 1, width - 1):
@@ -263,6 +268,9 @@ async def partial_last_beats(dut):
         plan.send(junk_after(env.traffic.segment(60, piece), JUNK))
     await finish(env)
     plan.check()
+    sizes = [slot.report["count"] for slot in env.done if slot.expected.payload.count(b"EDGE") > 1]
+    if sorted(set(sizes)) != list(range(2, 17)):
+        raise AssertionError(f"report sizes {sorted(set(sizes))}")
     carried = sum(1 for slot in env.done if slot.expected.flow == 60 and slot.expected.stream
                   for sig_id, end, _ in slot.report["entries"]
                   if sig_id == carry.sig_id and end < len(carry.data) - 1)
