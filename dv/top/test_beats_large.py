@@ -145,6 +145,17 @@ async def match_across_segments(dut):
                   (signatures[3].sig_id, len(longer) - 2 * cut - 1))
     flow += 2
 
+    # The sequence number wraps, jumps, and follows an oversize segment
+    text = sent_text(signatures[2])
+    flow += 1
+    plan.send(env.traffic.segment(flow, filler(rng, 30) + text[:6], seq=(1 << 32) - 20))
+    plan.send(env.traffic.segment(flow, text[6:]), (signatures[2].sig_id, len(text) - 7))
+    plan.send(env.traffic.segment(flow, filler(rng, 30) + text[:6]))
+    plan.send(env.traffic.segment(flow, text[6:], seq=12345))
+    plan.send(env.traffic.segment(flow, filler(rng, 30) + text[:6]))
+    plan.send(env.traffic.segment(flow, filler(rng, env.build.largest_packet + 40)))
+    plan.send(env.traffic.segment(flow, text[6:]))
+
     # A new flow carries only its own bytes, although the byte before them
     # ends the packet just sent
     for signature in signatures[1:]:
@@ -155,6 +166,9 @@ async def match_across_segments(dut):
         plan.send(env.traffic.segment(flow, text[-1:]))
     await finish(env)
     plan.check()
+    gaps = [slot.report["gap"] for slot in env.done[-(4 + 3 * len(signatures[1:])):][:4]]
+    if gaps != [True, False, False, False]:
+        raise AssertionError(f"gap flags after a jump and an oversize segment: {gaps}")
 
 
 # ============================================================================
