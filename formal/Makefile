@@ -5,10 +5,9 @@
 BUILD_DIR ?= ../build/formal
 JOBS      ?= $(shell nproc)
 
-TRACKER_TASKS := write_once write_fields entry_write allocate_free update_owned lookup_owned \
-                 progress reach
-RELEASE_TASKS := write_once retire_order report_order report_slot drain_owned free_once \
-                 capture_order report_packet beat_order progress reach
+TRACKER_TASKS := safety progress reach
+RELEASE_TASKS := slots report_order report_slot capture_order report_packet beat_order progress \
+                 reach
 
 RUNS := $(addprefix tracker_,$(TRACKER_TASKS)) $(addprefix release_,$(RELEASE_TASKS))
 

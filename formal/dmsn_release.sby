@@ -3,12 +3,9 @@
 # ============================================================================
 
 [tasks]
-write_once bounded
-retire_order bounded
+slots induction
 report_order bounded
 report_slot proved
-drain_owned bounded
-free_once bounded
 capture_order proved
 report_packet bounded
 beat_order bounded
@@ -17,13 +14,11 @@ reach
 
 [options]
 timeout 600
+induction: mode prove
+induction: depth 2
 proved: mode prove
 bounded: mode bmc
-write_once: depth 20
-retire_order: depth 18
 report_order: depth 15
-drain_owned: depth 17
-free_once: depth 18
 report_packet: depth 16
 beat_order: depth 19
 progress: mode bmc
@@ -32,6 +27,7 @@ reach: mode cover
 reach: depth 20
 
 [engines]
+induction: smtbmc bitwuzla
 proved: abc pdr
 bounded: abc bmc3
 progress: smtbmc bitwuzla
@@ -42,13 +38,12 @@ reach: smtbmc bitwuzla
 progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --top dmsn_release_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_reorder.sv dmsn_egress.sv dmsn_release.sv dmsn_release_formal.sv dmsn_release_harness.sv
 prep -top dmsn_release_harness -flatten
 
-# One property per task
-write_once: delete c:u_formal.release_* c:u_formal.release_write_once %d
-retire_order: delete c:u_formal.release_* c:u_formal.release_retire_order %d
+# Slot properties with the invariants that close their induction, and one
+# property per task otherwise
+slots: delete c:u_formal.release_report_* c:u_formal.release_capture_order c:u_formal.release_beat_order
+~slots: delete c:release_invariant_*
 report_order: delete c:u_formal.release_* c:u_formal.release_report_order %d
 report_slot: delete c:u_formal.release_* c:u_formal.release_report_slot %d
-drain_owned: delete c:u_formal.release_* c:u_formal.release_drain_owned %d
-free_once: delete c:u_formal.release_* c:u_formal.release_free_once %d
 capture_order: delete c:u_formal.release_* c:u_formal.release_capture_order %d
 report_packet: delete c:u_formal.release_* c:u_formal.release_report_packet %d
 beat_order: delete c:u_formal.release_* c:u_formal.release_beat_order %d

@@ -6,7 +6,11 @@ module dmsn_release_formal
   import dmsn_pkg::*;
 #(
     parameter int RETIRE_BOUND = 4096,
-    parameter int REPORT_BOUND = 4096
+    parameter int REPORT_BOUND = 4096,
+    parameter int SLOT_DATA_BITS = 1 + TAG_BITS + POS_BITS + 1 + MATCH_COUNT_BITS + 2 * SIG_BITS
+                                 + TRACKER_BITS,
+    parameter int PREFETCH_BITS = REORDER_BITS + SLOT_DATA_BITS,
+    parameter bit CHECK_SLOT_RAM = 1'b0
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -35,7 +39,22 @@ module dmsn_release_formal
     input tag_t                 capture_tag,
     input tuser_in_t            capture_user,
     input logic                 report_setup,
-    input tag_t                 head_tag
+    input tag_t                 head_tag,
+    input logic [REORDER_ENTRIES-1:0] slot_valid,
+    input slot_index_t                fetch_slot,
+    input logic                       fetch_pending,
+    input slot_index_t                fetch_pending_slot,
+    input logic  [SLOT_DATA_BITS-1:0] fetch_data,
+    input logic                 [2:0] prefetch_count,
+    input logic                 [1:0] prefetch_read,
+    input logic                 [1:0] prefetch_write,
+    input logic  [ PREFETCH_BITS-1:0] prefetch_item      [4],
+    input logic                       head_valid,
+    input logic                 [2:0] head_pair,
+    input logic                 [1:0] op_valid,
+    input logic                 [1:0] op_free,
+    input entry_t               [1:0] op_entry,
+    input logic  [SLOT_DATA_BITS-1:0] slot_memory        [REORDER_ENTRIES]
 );
 
   localparam int SUM_BITS = MATCH_COUNT_BITS + 1;
@@ -54,6 +73,22 @@ module dmsn_release_formal
     match_count_t count;
     logic         overflow;
   } expect_t;
+
+  // Copies of the reorder buffer's slot and prefetch layouts
+  typedef struct packed {
+    logic         last;
+    tag_t         tag;
+    pos_t         end_pos;
+    logic         scan_error;
+    match_count_t match_count;
+    sig_t [1:0]   sig;
+    entry_t       entry;
+  } slot_copy_t;
+
+  typedef struct packed {
+    slot_index_t slot;
+    slot_copy_t  data;
+  } prefetch_copy_t;
 
   // ==========================================================================
   // Ghost slots, in slot order
@@ -266,6 +301,72 @@ module dmsn_release_formal
           && !(in_report_q && !m_axis_tuser.report)
           && !(m_axis_tlast && !m_axis_tuser.report));
 
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Slots between the retire pointer and the fetch pointer are in the
+  // prefetch queue or in the RAM read, in slot order. Every other written
+  // slot still has its valid bit. These terms close the induction of the
+  // slot properties.
+  logic [REORDER_ENTRIES-1:0] slot_state_ok;
+  logic [REORDER_ENTRIES-1:0] stored_ok;
+  logic [              3:0] queue_ok;
+  logic                     fetch_ok;
+  logic                     pair_ok;
+  logic [TRACKER_ENTRIES-1:0] owed_ok;
+  logic [              3:0] in_fetch;
+  slot_copy_t               fetch_copy;
+
+  function automatic logic holds_slot(input slot_copy_t data, input slot_index_t slot);
+    return (data.last == slot_last_q[slot]) && (data.tag == slot_tag_q[slot])
+        && (data.match_count == slot_count_q[slot]) && (data.entry == slot_entry_q[slot]);
+  endfunction
+
+  assign in_fetch   = 4'(prefetch_count) + 4'(fetch_pending);
+  assign fetch_copy = slot_copy_t'(fetch_data);
+
+  for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_slot_state
+    slot_index_t distance;
+    logic        fetched_here;
+    assign distance = slot_index_t'(slot) - retire_q;
+    assign fetched_here = (REORDER_BITS + 1)'(distance) < (REORDER_BITS + 1)'(in_fetch);
+    assign slot_state_ok[slot] = (written_q[slot] == (slot_valid[slot] || fetched_here))
+                              && !(slot_valid[slot] && fetched_here);
+    // The slot RAM is read only where it is built from flops
+    assign stored_ok[slot] = !CHECK_SLOT_RAM || !slot_valid[slot]
+        || holds_slot(slot_copy_t'(slot_memory[slot]), slot_index_t'(slot));
+  end
+
+  for (genvar item = 0; item < 4; item++) begin : g_queue
+    prefetch_copy_t entry;
+    assign entry = prefetch_copy_t'(prefetch_item[2'(prefetch_read + 2'(item))]);
+    assign queue_ok[item] = !(3'(item) < prefetch_count)
+        || ((entry.slot == retire_q + slot_index_t'(item)) && holds_slot(entry.data, entry.slot));
+  end
+
+  assign fetch_ok = (in_fetch <= 4'd4) && (fetch_slot == retire_q + slot_index_t'(in_fetch))
+      && (prefetch_write == prefetch_read + 2'(prefetch_count))
+      && (!fetch_pending || ((fetch_pending_slot == retire_q + slot_index_t'(prefetch_count))
+                             && holds_slot(fetch_copy, fetch_pending_slot)));
+
+  // The pair being retired lies within the head's kept matches
+  assign pair_ok = head_valid ? (head_pair <= PAIR_BITS'(retire_kept == '0 ? '0
+                                                          : (retire_kept - 1'b1) >> 1))
+                              : (head_pair == '0);
+
+  // A held entry is freed by exactly one op in the drain pipe or the free
+  // register
+  for (genvar e = 0; e < TRACKER_ENTRIES; e++) begin : g_owed
+    localparam entry_t ENTRY = entry_t'(e);
+    logic [1:0] claims;
+    assign claims = 2'(op_valid[0] && op_free[0] && (op_entry[0] == ENTRY))
+                  + 2'(op_valid[1] && op_free[1] && (op_entry[1] == ENTRY))
+                  + 2'(release_tracker_free_valid && (release_tracker_free_entry == ENTRY));
+    assign owed_ok[e] = (claims == 2'(owed_q[e]));
+  end
+
   // ==========================================================================
   // Progress
   // ==========================================================================
@@ -311,6 +412,12 @@ module dmsn_release_formal
       release_capture_order : assert (capture_ok);
       release_report_packet : assert (setup_ok);
       release_beat_order : assert (beat_ok);
+      release_invariant_slots : assert (&slot_state_ok);
+      release_invariant_stored : assert (&stored_ok);
+      release_invariant_queue : assert (&queue_ok);
+      release_invariant_fetch : assert (fetch_ok);
+      release_invariant_pair : assert (pair_ok);
+      release_invariant_owed : assert (&owed_ok);
 `ifdef DMSN_FORMAL_PROGRESS
       release_retire_progress : assert (retire_age_q < RETIRE_LIMIT);
       release_report_progress : assert (report_age_q < REPORT_LIMIT);
@@ -349,6 +456,24 @@ module dmsn_release_formal
 
   release_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n) beat_ok);
+
+  release_invariant_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) &slot_state_ok);
+
+  release_invariant_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) &stored_ok);
+
+  release_invariant_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) &queue_ok);
+
+  release_invariant_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ok);
+
+  release_invariant_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_ok);
+
+  release_invariant_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) &owed_ok);
 
   release_retire_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,6 +515,21 @@ bind dmsn_release dmsn_release_formal u_release_formal (
     .capture_tag                   (u_egress.info_tag_q),
     .capture_user                  (history_release_info.info.user),
     .report_setup                  (u_egress.report_setup),
-    .head_tag                      (u_egress.head_tag_q)
+    .head_tag                      (u_egress.head_tag_q),
+    .slot_valid                    (u_reorder.slot_valid_q),
+    .fetch_slot                    (u_reorder.fetch_slot_q),
+    .fetch_pending                 (u_reorder.fetch_s1_q),
+    .fetch_pending_slot            (u_reorder.fetch_slot_s1_q),
+    .fetch_data                    (u_reorder.read_data),
+    .prefetch_count                (u_reorder.prefetch_count),
+    .prefetch_read                 (u_reorder.u_prefetch.read_pointer_q),
+    .prefetch_write                (u_reorder.u_prefetch.write_pointer_q),
+    .prefetch_item                 (u_reorder.u_prefetch.storage_q),
+    .head_valid                    (u_reorder.head_valid),
+    .head_pair                     (u_reorder.pair_q),
+    .op_valid                      (u_reorder.op_valid_q),
+    .op_free                       ({u_reorder.op_q[1].free, u_reorder.op_q[0].free}),
+    .op_entry                      ({u_reorder.op_q[1].entry, u_reorder.op_q[0].entry}),
+    .slot_memory                   ('{default: '0})
 );
 `endif

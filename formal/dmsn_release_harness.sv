@@ -101,8 +101,9 @@ module dmsn_release_harness
   );
 
   dmsn_release_formal #(
-      .RETIRE_BOUND(RETIRE_BOUND),
-      .REPORT_BOUND(REPORT_BOUND)
+      .RETIRE_BOUND  (RETIRE_BOUND),
+      .REPORT_BOUND  (REPORT_BOUND),
+      .CHECK_SLOT_RAM(1)
   ) u_formal (
       .clk                           (clk),
       .rst_n                         (rst_n),
@@ -131,7 +132,24 @@ module dmsn_release_harness
       .capture_tag                   (u_release.u_egress.info_tag_q),
       .capture_user                  (history_release_info.info.user),
       .report_setup                  (u_release.u_egress.report_setup),
-      .head_tag                      (u_release.u_egress.head_tag_q)
+      .head_tag                      (u_release.u_egress.head_tag_q),
+      .slot_valid                    (u_release.u_reorder.slot_valid_q),
+      .fetch_slot                    (u_release.u_reorder.fetch_slot_q),
+      .fetch_pending                 (u_release.u_reorder.fetch_s1_q),
+      .fetch_pending_slot            (u_release.u_reorder.fetch_slot_s1_q),
+      .fetch_data                    (u_release.u_reorder.read_data),
+      .prefetch_count                (u_release.u_reorder.prefetch_count),
+      .prefetch_read                 (u_release.u_reorder.u_prefetch.read_pointer_q),
+      .prefetch_write                (u_release.u_reorder.u_prefetch.write_pointer_q),
+      .prefetch_item                 (u_release.u_reorder.u_prefetch.storage_q),
+      .head_valid                    (u_release.u_reorder.head_valid),
+      .head_pair                     (u_release.u_reorder.pair_q),
+      .op_valid                      (u_release.u_reorder.op_valid_q),
+      .op_free                       ({u_release.u_reorder.op_q[1].free,
+                                       u_release.u_reorder.op_q[0].free}),
+      .op_entry                      ({u_release.u_reorder.op_q[1].entry,
+                                       u_release.u_reorder.op_q[0].entry}),
+      .slot_memory                   (u_release.u_reorder.u_slot_ram.g_flops.memory)
   );
 
   // ==========================================================================
@@ -221,6 +239,56 @@ module dmsn_release_harness
           assume (!held_q[write.entry]);
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Invariants of the harness
+  // ==========================================================================
+
+  // The slots from the retire pointer up to the issue pointer are issued or
+  // written, never both, and their number is the credits taken. Each held
+  // entry belongs to one written slot or is owed its free.
+  localparam int OCCUPIED_BITS = REORDER_BITS + 1;
+
+  logic [    OCCUPIED_BITS-1:0] occupied;
+  logic [  REORDER_ENTRIES-1:0] occupancy_ok;
+  logic [  TRACKER_ENTRIES-1:0] held_ok;
+  logic                         credits_ok;
+
+  assign occupied = OCCUPIED_BITS'(REORDER_ENTRIES) - OCCUPIED_BITS'(credits_q)
+                  - OCCUPIED_BITS'(release_collector_free);
+  assign credits_ok = ({1'b0, credits_q} + (OCCUPIED_BITS + 1)'(release_collector_free)
+                       <= (OCCUPIED_BITS + 1)'(REORDER_ENTRIES))
+                   && (issue_slot_q == u_formal.retire_q + slot_index_t'(occupied));
+
+  for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_occupancy
+    slot_index_t distance;
+    assign distance = slot_index_t'(slot) - u_formal.retire_q;
+    assign occupancy_ok[slot] = !(issued_q[slot] && u_formal.written_q[slot])
+        && ((issued_q[slot] || u_formal.written_q[slot])
+            == (OCCUPIED_BITS'(distance) < occupied));
+  end
+
+  for (genvar e = 0; e < TRACKER_ENTRIES; e++) begin : g_held
+    localparam entry_t ENTRY = entry_t'(e);
+    logic [OCCUPIED_BITS-1:0] claims;
+    always_comb begin
+      claims = OCCUPIED_BITS'(u_formal.owed_q[e]);
+      for (int slot = 0; slot < REORDER_ENTRIES; slot++) begin
+        if (u_formal.written_q[slot] && (u_formal.slot_count_q[slot] > match_count_t'(2))
+            && (u_formal.slot_entry_q[slot] == ENTRY)) begin
+          claims = claims + 1'b1;
+        end
+      end
+    end
+    assign held_ok[e] = (claims == OCCUPIED_BITS'(held_q[e]));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      release_invariant_occupancy : assert ((&occupancy_ok) && credits_ok);
+      release_invariant_held : assert (&held_ok);
     end
   end
 

@@ -3,31 +3,22 @@
 # ============================================================================
 
 [tasks]
-write_once bounded
-write_fields bounded
-entry_write bounded
-allocate_free bounded
-update_owned bounded
-lookup_owned bounded
+safety
 progress
 reach
 
 [options]
 timeout 600
-bounded: mode bmc
-write_once: depth 17
-write_fields: depth 18
-entry_write: depth 14
-allocate_free: depth 16
-update_owned: depth 15
-lookup_owned: depth 14
+safety: mode prove
+safety: depth 2
 progress: mode bmc
 progress: depth 24
 reach: mode cover
 reach: depth 16
 
 [engines]
-~reach: abc bmc3
+safety: smtbmc bitwuzla
+progress: abc bmc3
 reach: smtbmc bitwuzla
 
 [script]
@@ -40,14 +31,9 @@ cutpoint w:u_tracker.init_row_q
 cutpoint w:u_tracker.u_bucket_table.g_flops.read_data_q
 cutpoint w:u_tracker.u_entries.g_bank[*].u_store.g_flops.read_data_q
 
-# One property per task
-write_once: delete c:u_formal.tracker_* c:u_formal.tracker_write_once %d
-write_fields: delete c:u_formal.tracker_* c:u_formal.tracker_write_fields %d
-entry_write: delete c:u_formal.tracker_* c:u_formal.tracker_entry_write %d
-allocate_free: delete c:u_formal.tracker_* c:u_formal.tracker_allocate_free %d
-update_owned: delete c:u_formal.tracker_* c:u_formal.tracker_update_owned %d
-lookup_owned: delete c:u_formal.tracker_* c:u_formal.tracker_lookup_owned %d
+# Safety properties with the invariants that close their induction
 progress: delete c:u_formal.tracker_* c:u_formal.tracker_progress %d
+progress: delete c:tracker_invariant_*
 ~reach: chformal -cover -remove
 reach: chformal -assert -remove
 opt_clean

@@ -198,6 +198,354 @@ module dmsn_tracker_harness
   end
 
   // ==========================================================================
+  // Invariants of the harness
+  // ==========================================================================
+
+  // These terms tie the ghost tables to the tracker's own state, so that the
+  // slot and entry properties close by induction. Every accepted slot sits
+  // in exactly one place: stage 1, stage 2, the immediate queue, an entry or
+  // the reorder write register. Every entry's state agrees with the ghost
+  // owner, and its outstanding count is the lookups still queued plus those
+  // owed by the cache.
+  localparam logic [1:0] ENTRY_FREE = 2'd0;
+  localparam logic [1:0] ENTRY_ACTIVE = 2'd1;
+  localparam logic [1:0] ENTRY_DONE = 2'd2;
+  localparam logic [1:0] ENTRY_DRAIN = 2'd3;
+  localparam int COUNT_BITS = 6;
+
+  // Copies of the tracker's queue layouts
+  typedef struct packed {
+    entry_t     entry;
+    row_t       row;
+    logic [7:0] depth;
+  } walk_copy_t;
+
+  typedef struct packed {
+    entry_t                 entry;
+    tag_t                   tag;
+    pos_t                   end_pos;
+    class_t                 class_index;
+    logic    [  SLOTS-1:0]  mask;
+    record_t [  SLOTS-1:0]  record;
+  } issue_copy_t;
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+
+  function automatic count_t ones(input logic [SLOTS-1:0] mask);
+    count_t total;
+    total = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      total = total + count_t'(mask[s]);
+    end
+    return total;
+  endfunction
+
+  logic                                   row_valid_s1;
+  logic                                   home_s1;
+  logic                                   row_valid_s2;
+  logic                                   home_s2;
+  logic                                   home_row_s1;
+  logic                                   home_row_s2;
+  logic                                   walk_row_s1;
+  logic                                   walk_row_s2;
+  candidate_t                             candidate_s1;
+  candidate_t                             context_s2;
+  candidate_t                             walk_context_s1;
+  entry_t                                 entry_s1;
+  entry_t                                 entry_s2;
+  logic        [TRACKER_ENTRIES-1:0][1:0] state;
+  logic                                   write_valid;
+  entry_t                                 write_entry;
+  logic                                   release_valid;
+  reorder_write_t                         release_write;
+  logic                                   release_owned;
+  entry_t                                 release_entry;
+  logic        [                   3:0] immediate_fill;
+  logic        [                   2:0] immediate_read;
+  logic        [                   3:0] walk_fill;
+  logic        [                   2:0] walk_read;
+  logic        [                   2:0] issue_fill;
+  logic        [                   1:0] issue_read;
+  logic        [             SLOTS-1:0] issued;
+  logic        [                   1:0] lookup_valid;
+
+  assign row_valid_s1    = u_tracker.row_valid_s1;
+  assign home_s1         = u_tracker.home_s1;
+  assign row_valid_s2    = u_tracker.row_valid_s2;
+  assign home_s2         = u_tracker.home_s2;
+  assign home_row_s1     = row_valid_s1 && home_s1;
+  assign home_row_s2     = row_valid_s2 && home_s2;
+  assign walk_row_s1     = row_valid_s1 && !home_s1;
+  assign walk_row_s2     = row_valid_s2 && !home_s2;
+  assign candidate_s1    = u_tracker.candidate_s1;
+  assign context_s2      = u_tracker.context_s2;
+  assign walk_context_s1 = u_tracker.walk_info_s1;
+  assign entry_s1        = u_tracker.entry_s1;
+  assign entry_s2        = u_tracker.entry_s2;
+  assign state           = u_tracker.u_entries.state_q;
+  assign write_valid     = u_tracker.u_entries.write_valid_q;
+  assign write_entry     = u_tracker.u_entries.write_entry_q;
+  assign release_valid   = u_tracker.u_entries.release_valid_q;
+  assign release_write   = u_tracker.u_entries.release_write_q;
+  assign release_owned   = release_valid && u_formal.slot_owner_q[release_write.slot];
+  assign release_entry   = u_formal.slot_entry_q[release_write.slot];
+  assign immediate_fill  = u_tracker.u_entries.u_immediate_fifo.count_q;
+  assign immediate_read  = u_tracker.u_entries.u_immediate_fifo.read_pointer_q;
+  assign walk_fill       = u_tracker.u_walk_fifo.count_q;
+  assign walk_read       = u_tracker.u_walk_fifo.read_pointer_q;
+  assign issue_fill      = u_tracker.u_issue_fifo.count_q;
+  assign issue_read      = u_tracker.u_issue_fifo.read_pointer_q;
+  assign issued          = u_tracker.issued_q;
+  assign lookup_valid    = u_tracker.lookup_valid_q;
+
+  // Queues never overflow and keep their pointers in step
+  logic queues_ok;
+
+  assign queues_ok = (4'(issue_fill) + 4'(row_valid_s1) + 4'(row_valid_s2) <= 4'd4)
+      && (5'(immediate_fill) + 5'(row_valid_s1) + 5'(row_valid_s2) <= 5'd8)
+      && (walk_fill <= 4'd8)
+      && (u_tracker.u_entries.u_immediate_fifo.write_pointer_q == immediate_read + 3'(immediate_fill))
+      && (u_tracker.u_walk_fifo.write_pointer_q == walk_read + 3'(walk_fill))
+      && (u_tracker.u_issue_fifo.write_pointer_q == issue_read + 2'(issue_fill))
+      && ((issue_fill != '0) || (issued == '0))
+      && (lookup_valid != 2'b10)
+      && (u_tracker.init_active_q ? (!row_valid_s1 && !row_valid_s2 && (issue_fill == '0)
+                                     && (immediate_fill == '0) && (walk_fill == '0)
+                                     && (lookup_valid == '0) && !write_valid && !release_valid
+                                     && (state == '0) && (busy_q == '0))
+                                  : 1'b1);
+
+  // Slot places
+  logic [REORDER_ENTRIES-1:0] slot_ok;
+  logic [TRACKER_ENTRIES-1:0] entry_holds;
+
+  for (genvar e = 0; e < TRACKER_ENTRIES; e++) begin : g_holds
+    assign entry_holds[e] = (state[e] == ENTRY_ACTIVE) || (state[e] == ENTRY_DONE)
+        || ((state[e] == ENTRY_DRAIN) && write_valid && (write_entry == entry_t'(e)));
+  end
+
+  for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_slot
+    localparam slot_index_t SLOT = slot_index_t'(slot);
+    count_t places;
+    logic   fields_ok;
+
+    always_comb begin
+      places = '0;
+      fields_ok = 1'b1;
+      if (home_row_s1 && (candidate_s1.slot == SLOT)) begin
+        places = places + 1'b1;
+        fields_ok = fields_ok && !u_formal.slot_owner_q[slot]
+                  && (candidate_s1.mark == u_formal.slot_mark_q[slot])
+                  && (candidate_s1.last == u_formal.slot_last_q[slot])
+                  && (candidate_s1.tag == u_formal.slot_tag_q[slot])
+                  && (u_tracker.mark_s1 == candidate_s1.mark);
+      end
+      if (home_row_s2 && (context_s2.slot == SLOT)) begin
+        places = places + 1'b1;
+        fields_ok = fields_ok && !u_formal.slot_owner_q[slot]
+                  && (context_s2.mark == u_formal.slot_mark_q[slot])
+                  && (context_s2.last == u_formal.slot_last_q[slot])
+                  && (context_s2.tag == u_formal.slot_tag_q[slot])
+                  && (u_tracker.mark_s2 == context_s2.mark);
+      end
+      for (int item = 0; item < 8; item++) begin
+        reorder_write_t queued;
+        queued = u_tracker.u_entries.u_immediate_fifo.storage_q[3'(immediate_read + 3'(item))];
+        if ((4'(item) < immediate_fill) && (queued.slot == SLOT)) begin
+          places = places + 1'b1;
+          fields_ok = fields_ok && !u_formal.slot_owner_q[slot]
+                    && (queued.mark == u_formal.slot_mark_q[slot])
+                    && (queued.last == u_formal.slot_last_q[slot])
+                    && (queued.tag == u_formal.slot_tag_q[slot])
+                    && (queued.match_count == '0);
+        end
+      end
+      for (int e = 0; e < TRACKER_ENTRIES; e++) begin
+        if (entry_holds[e] && (u_formal.entry_slot_q[e] == SLOT)) begin
+          places = places + 1'b1;
+          fields_ok = fields_ok && u_formal.slot_owner_q[slot]
+                    && (u_formal.slot_entry_q[slot] == entry_t'(e))
+                    && !u_formal.slot_mark_q[slot];
+        end
+      end
+      if (release_valid && (release_write.slot == SLOT)) begin
+        places = places + 1'b1;
+        fields_ok = fields_ok
+                  && (release_write.mark == u_formal.slot_mark_q[slot])
+                  && (release_write.last == u_formal.slot_last_q[slot])
+                  && (release_write.tag == u_formal.slot_tag_q[slot]);
+      end
+    end
+
+    assign slot_ok[slot] = fields_ok && (busy_q[slot] == u_formal.armed_q[slot])
+        && (places == count_t'(u_formal.armed_q[slot]))
+        && (!u_formal.slot_owner_q[slot]
+            || (u_formal.armed_q[slot] && u_formal.owned_q[u_formal.slot_entry_q[slot]]
+                && (u_formal.entry_slot_q[u_formal.slot_entry_q[slot]] == SLOT)));
+  end
+
+  // Entry states against the ghost owner
+  logic   [TRACKER_ENTRIES-1:0] entry_ok;
+  count_t                       free_count;
+  count_t                       reserved;
+
+  always_comb begin
+    free_count = '0;
+    for (int e = 0; e < TRACKER_ENTRIES; e++) begin
+      free_count = free_count + count_t'(state[e] == ENTRY_FREE);
+    end
+  end
+
+  assign reserved = count_t'(home_row_s1 && !u_tracker.mark_s1)
+                  + count_t'(home_row_s2 && !u_tracker.mark_s2);
+
+  for (genvar e = 0; e < TRACKER_ENTRIES; e++) begin : g_entry
+    localparam entry_t ENTRY = entry_t'(e);
+    candidate_t   stored [2];
+    count_t       walks;
+    count_t       queued;
+    logic         fields_ok;
+    logic         released;
+    logic         writing;
+    slot_index_t  slot;
+    match_count_t kept;
+    logic         live;
+    logic         counts_ok;
+
+    assign stored[0] = u_tracker.u_entries.u_context.g_copy[0].u_copy.g_flops.memory[e];
+    assign stored[1] = u_tracker.u_entries.u_context.g_copy[1].u_copy.g_flops.memory[e];
+    assign slot = u_formal.entry_slot_q[e];
+    assign released = release_owned && (release_entry == ENTRY);
+    assign writing = write_valid && (write_entry == ENTRY);
+    assign live = u_formal.owned_q[e] && u_formal.armed_q[slot] && u_formal.slot_owner_q[slot]
+                && (u_formal.slot_entry_q[slot] == ENTRY);
+    assign kept = u_tracker.u_entries.lane_count_q[0][e] + u_tracker.u_entries.lane_count_q[1][e];
+
+    always_comb begin
+      walks = '0;
+      queued = '0;
+      fields_ok = 1'b1;
+      for (int item = 0; item < 8; item++) begin
+        walk_copy_t walk;
+        walk = u_tracker.u_walk_fifo.storage_q[3'(walk_read + 3'(item))];
+        if ((4'(item) < walk_fill) && (walk.entry == ENTRY)) begin
+          walks = walks + 1'b1;
+        end
+      end
+      if (walk_row_s1 && (entry_s1 == ENTRY)) begin
+        walks = walks + 1'b1;
+        fields_ok = fields_ok && (walk_context_s1.tag == u_formal.slot_tag_q[slot]);
+      end
+      if (walk_row_s2 && (entry_s2 == ENTRY)) begin
+        walks = walks + 1'b1;
+        fields_ok = fields_ok && (context_s2.tag == u_formal.slot_tag_q[slot]);
+      end
+      for (int item = 0; item < 4; item++) begin
+        issue_copy_t issue;
+        issue = u_tracker.u_issue_fifo.storage_q[2'(issue_read + 2'(item))];
+        if ((3'(item) < issue_fill) && (issue.entry == ENTRY)) begin
+          queued = queued + ones(issue.mask & ((item == 0) ? ~issued : '1));
+          fields_ok = fields_ok && (issue.tag == u_formal.slot_tag_q[slot]);
+        end
+      end
+      for (int item = 0; item < 4; item++) begin
+        issue_copy_t issue;
+        issue = u_tracker.u_issue_fifo.storage_q[2'(issue_read + 2'(item))];
+        if (3'(item) < issue_fill) begin
+          fields_ok = fields_ok && (issue.mask != '0)
+                    && ((item != 0) || ((issue.mask & ~issued) != '0));
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lookup_valid[lane] && (u_tracker.lookup_q[lane].entry == ENTRY)) begin
+          queued = queued + 1'b1;
+          fields_ok = fields_ok && (u_tracker.lookup_q[lane].tag == u_formal.slot_tag_q[slot]);
+        end
+      end
+    end
+
+    // Matches kept by the lanes, with the overflow flag standing for 17
+    assign counts_ok = (kept <= match_count_t'(REPORT_CAP))
+        && (!u_tracker.u_entries.overflow_q[e] || (kept == match_count_t'(REPORT_CAP)))
+        && (u_formal.matches_q[e] == (u_tracker.u_entries.overflow_q[e]
+                                      ? match_count_t'(REPORT_CAP + 1) : kept));
+
+    always_comb begin
+      entry_ok[e] = fields_ok;
+      case (state[e])
+        ENTRY_FREE: begin
+          entry_ok[e] = entry_ok[e] && (walks == '0) && (queued == '0) && (pending[e] == '0)
+              && (u_formal.owned_q[e] == released)
+              && (!released || (release_write.match_count <= match_count_t'(2)))
+              && !owed_q[e];
+        end
+        ENTRY_ACTIVE: begin
+          entry_ok[e] = entry_ok[e] && live && counts_ok && !owed_q[e] && !released
+              && (walks == count_t'(u_tracker.u_entries.walk_q[e]))
+              && (u_tracker.u_entries.outstanding_q[e]
+                  == 11'(pending[e]) + 11'(queued));
+        end
+        ENTRY_DONE: begin
+          entry_ok[e] = entry_ok[e] && live && counts_ok && !owed_q[e] && !released
+              && (walks == '0) && (queued == '0) && (pending[e] == '0);
+        end
+        default: begin
+          entry_ok[e] = entry_ok[e] && u_formal.owned_q[e]
+              && (walks == '0) && (queued == '0) && (pending[e] == '0)
+              && (owed_q[e] == !(writing || released)) && !(writing && released)
+              && (!writing || (live && counts_ok
+                               && (u_tracker.u_entries.write_count_q == u_formal.matches_q[e])))
+              && (!released || ((release_write.match_count > match_count_t'(2))
+                                && !release_write.mark && (release_write.entry == ENTRY)
+                                && (release_write.match_count == u_formal.matches_q[e])));
+        end
+      endcase
+
+      // The stored candidate of a held entry
+      if (live) begin
+        for (int copy = 0; copy < 2; copy++) begin
+          entry_ok[e] = entry_ok[e] && (stored[copy].slot == slot)
+              && (stored[copy].tag == u_formal.slot_tag_q[slot])
+              && (stored[copy].last == u_formal.slot_last_q[slot])
+              && !stored[copy].mark;
+        end
+      end
+      if (writing) begin
+        entry_ok[e] = entry_ok[e] && (u_tracker.u_entries.context_read[1] == stored[1]);
+      end
+      if (walk_row_s1 && (entry_s1 == ENTRY)) begin
+        entry_ok[e] = entry_ok[e] && (walk_context_s1 == stored[0]);
+      end
+      if (released && (state[e] == ENTRY_FREE)) begin
+        entry_ok[e] = entry_ok[e] && (release_write.entry == ENTRY)
+            && (!(home_row_s2 && !u_tracker.mark_s2)
+                || (u_tracker.u_entries.allocate_entry_q != ENTRY))
+            && (release_write.match_count == u_formal.matches_q[e]);
+      end
+    end
+  end
+
+  // Reservations and the entry chosen for the next allocation
+  logic reserve_ok;
+
+  assign reserve_ok = (free_count >= reserved)
+      && (count_t'(u_tracker.u_entries.available_q) == free_count - reserved)
+      && (!(home_row_s2 && !u_tracker.mark_s2)
+          || (state[u_tracker.u_entries.allocate_entry_q] == ENTRY_FREE))
+      && (!write_valid || (state[write_entry] == ENTRY_DRAIN))
+      && (!release_valid || u_formal.slot_owner_q[release_write.slot]
+          || (release_write.match_count == '0));
+
+  always_comb begin
+    if (rst_n) begin
+      tracker_invariant_queues : assert (queues_ok);
+      tracker_invariant_slots : assert (&slot_ok);
+      tracker_invariant_entries : assert (&entry_ok);
+      tracker_invariant_reserve : assert (reserve_ok);
+    end
+  end
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
 
