@@ -5,20 +5,29 @@
 BUILD_DIR ?= ../build/formal
 JOBS      ?= $(shell nproc)
 
-TRACKER_TASKS := safety progress reach
+TRACKER_TASKS := ownership lookups matches progress reach
 RELEASE_TASKS := slots report_order report_slot capture_order report_packet beat_order progress \
                  reach
 
-RUNS := $(addprefix tracker_,$(TRACKER_TASKS)) $(addprefix release_,$(RELEASE_TASKS))
+# Longest runs first, so the job slots fill evenly
+RUNS := tracker_lookups tracker_matches tracker_ownership release_report_slot release_reach \
+        tracker_reach release_progress release_report_order release_beat_order \
+        release_report_packet release_capture_order release_slots tracker_progress
 
-.PHONY: all tracker release summary
+.PHONY: all runs summary
 all:
 	@mkdir -p $(BUILD_DIR)
-	@$(MAKE) --no-print-directory -k tracker release || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) runs || true
 	@$(MAKE) --no-print-directory summary
 
-tracker release:
-	sby -f -j $(JOBS) --prefix $(BUILD_DIR)/$@ dmsn_$@.sby > $(BUILD_DIR)/$@.log 2>&1
+runs: $(RUNS)
+
+# One task per job, each in its own work folder
+tracker_%:
+	@sby -f -d $(BUILD_DIR)/$@ dmsn_tracker.sby $* > $(BUILD_DIR)/$@.log 2>&1
+
+release_%:
+	@sby -f -d $(BUILD_DIR)/$@ dmsn_release.sby $* > $(BUILD_DIR)/$@.log 2>&1
 
 # ----------------------------------------------------------------------------
 # Results: every run must end in PASS
@@ -27,7 +36,7 @@ tracker release:
 # time is the run's wall-clock time.
 summary:
 	@fail=0; \
-	for run in $(RUNS); do \
+	for run in $(addprefix tracker_,$(TRACKER_TASKS)) $(addprefix release_,$(RELEASE_TASKS)); do \
 	  if [ -f $(BUILD_DIR)/$$run/status ]; then \
 	    read result code cpu < $(BUILD_DIR)/$$run/status; \
 	    seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $(BUILD_DIR)/$$run/logfile.txt); \

@@ -49,6 +49,7 @@ report_packet: delete c:u_formal.release_* c:u_formal.release_report_packet %d
 beat_order: delete c:u_formal.release_* c:u_formal.release_beat_order %d
 progress: delete c:u_formal.release_* c:u_formal.release_*_progress %d
 ~reach: chformal -cover -remove
+reach: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_*
 reach: chformal -assert -remove
 opt_clean
 

@@ -3,21 +3,23 @@
 # ============================================================================
 
 [tasks]
-safety
+ownership induction
+lookups induction
+matches induction
 progress
 reach
 
 [options]
 timeout 600
-safety: mode prove
-safety: depth 2
+induction: mode prove
+induction: depth 2
 progress: mode bmc
 progress: depth 24
 reach: mode cover
 reach: depth 16
 
 [engines]
-safety: smtbmc bitwuzla
+induction: smtbmc bitwuzla
 progress: abc bmc3
 reach: smtbmc bitwuzla
 
@@ -31,10 +33,20 @@ cutpoint w:u_tracker.init_row_q
 cutpoint w:u_tracker.u_bucket_table.g_flops.read_data_q
 cutpoint w:u_tracker.u_entries.g_bank[*].u_store.g_flops.read_data_q
 
-# Safety properties with the invariants that close their induction
+# Slot and ownership properties with the invariants that close their
+# induction. The lookup and match properties take the invariants proved in
+# the tasks before them as assumptions.
+ownership: delete c:u_formal.tracker_entry_write c:u_formal.tracker_lookup_owned
+ownership: delete c:tracker_invariant_lookups c:tracker_invariant_matches
+lookups: delete c:u_formal.tracker_* c:u_formal.tracker_lookup_owned %d
+lookups: delete c:tracker_invariant_matches
+lookups: chformal -assert2assume c:tracker_invariant_* c:tracker_invariant_lookups %d
+matches: delete c:u_formal.tracker_* c:u_formal.tracker_entry_write %d
+matches: chformal -assert2assume c:tracker_invariant_* c:tracker_invariant_matches %d
 progress: delete c:u_formal.tracker_* c:u_formal.tracker_progress %d
 progress: delete c:tracker_invariant_*
 ~reach: chformal -cover -remove
+reach: chformal -assert2assume c:tracker_invariant_*
 reach: chformal -assert -remove
 opt_clean
 

@@ -386,6 +386,8 @@ module dmsn_tracker_harness
 
   // Entry states against the ghost owner
   logic   [TRACKER_ENTRIES-1:0] entry_ok;
+  logic   [TRACKER_ENTRIES-1:0] lookups_ok;
+  logic   [TRACKER_ENTRIES-1:0] matches_ok;
   count_t                       free_count;
   count_t                       reserved;
 
@@ -410,7 +412,7 @@ module dmsn_tracker_harness
     slot_index_t  slot;
     match_count_t kept;
     logic         live;
-    logic         counts_ok;
+    logic         kept_ok;
 
     assign stored[0] = u_tracker.u_entries.u_context.g_copy[0].u_copy.g_flops.memory[e];
     assign stored[1] = u_tracker.u_entries.u_context.g_copy[1].u_copy.g_flops.memory[e];
@@ -465,39 +467,32 @@ module dmsn_tracker_harness
     end
 
     // Matches kept by the lanes, with the overflow flag standing for 17
-    assign counts_ok = (kept <= match_count_t'(REPORT_CAP))
+    assign kept_ok = (kept <= match_count_t'(REPORT_CAP))
         && (!u_tracker.u_entries.overflow_q[e] || (kept == match_count_t'(REPORT_CAP)))
         && (u_formal.matches_q[e] == (u_tracker.u_entries.overflow_q[e]
                                       ? match_count_t'(REPORT_CAP + 1) : kept));
 
+    // State against the ghost owner
     always_comb begin
-      entry_ok[e] = fields_ok;
+      entry_ok[e] = 1'b1;
       case (state[e])
         ENTRY_FREE: begin
-          entry_ok[e] = entry_ok[e] && (walks == '0) && (queued == '0) && (pending[e] == '0)
-              && (u_formal.owned_q[e] == released)
-              && (!released || (release_write.match_count <= match_count_t'(2)))
-              && !owed_q[e];
+          entry_ok[e] = (walks == '0) && (u_formal.owned_q[e] == released) && !owed_q[e]
+              && (!released || (release_write.match_count <= match_count_t'(2)));
         end
         ENTRY_ACTIVE: begin
-          entry_ok[e] = entry_ok[e] && live && counts_ok && !owed_q[e] && !released
-              && (walks == count_t'(u_tracker.u_entries.walk_q[e]))
-              && (u_tracker.u_entries.outstanding_q[e]
-                  == 11'(pending[e]) + 11'(queued));
+          entry_ok[e] = live && !owed_q[e] && !released
+              && (walks == count_t'(u_tracker.u_entries.walk_q[e]));
         end
         ENTRY_DONE: begin
-          entry_ok[e] = entry_ok[e] && live && counts_ok && !owed_q[e] && !released
-              && (walks == '0) && (queued == '0) && (pending[e] == '0);
+          entry_ok[e] = live && !owed_q[e] && !released && (walks == '0);
         end
         default: begin
-          entry_ok[e] = entry_ok[e] && u_formal.owned_q[e]
-              && (walks == '0) && (queued == '0) && (pending[e] == '0)
+          entry_ok[e] = u_formal.owned_q[e] && (walks == '0)
               && (owed_q[e] == !(writing || released)) && !(writing && released)
-              && (!writing || (live && counts_ok
-                               && (u_tracker.u_entries.write_count_q == u_formal.matches_q[e])))
+              && (!writing || live)
               && (!released || ((release_write.match_count > match_count_t'(2))
-                                && !release_write.mark && (release_write.entry == ENTRY)
-                                && (release_write.match_count == u_formal.matches_q[e])));
+                                && !release_write.mark));
         end
       endcase
 
@@ -516,11 +511,38 @@ module dmsn_tracker_harness
       if (walk_row_s1 && (entry_s1 == ENTRY)) begin
         entry_ok[e] = entry_ok[e] && (walk_context_s1 == stored[0]);
       end
+      if (released) begin
+        entry_ok[e] = entry_ok[e] && (release_write.entry == ENTRY);
+      end
       if (released && (state[e] == ENTRY_FREE)) begin
-        entry_ok[e] = entry_ok[e] && (release_write.entry == ENTRY)
-            && (!(home_row_s2 && !u_tracker.mark_s2)
-                || (u_tracker.u_entries.allocate_entry_q != ENTRY))
-            && (release_write.match_count == u_formal.matches_q[e]);
+        entry_ok[e] = entry_ok[e] && (!(home_row_s2 && !u_tracker.mark_s2)
+                                      || (u_tracker.u_entries.allocate_entry_q != ENTRY));
+      end
+    end
+
+    // Lookups still queued and answers owed
+    always_comb begin
+      lookups_ok[e] = fields_ok;
+      if (state[e] == ENTRY_ACTIVE) begin
+        lookups_ok[e] = lookups_ok[e]
+            && (u_tracker.u_entries.outstanding_q[e] == 11'(pending[e]) + 11'(queued));
+      end else begin
+        lookups_ok[e] = lookups_ok[e] && (queued == '0) && (pending[e] == '0);
+      end
+    end
+
+    // Matches counted for the reorder write
+    always_comb begin
+      matches_ok[e] = 1'b1;
+      if ((state[e] == ENTRY_ACTIVE) || (state[e] == ENTRY_DONE)) begin
+        matches_ok[e] = kept_ok;
+      end
+      if (writing) begin
+        matches_ok[e] = kept_ok && (u_tracker.u_entries.write_count_q == u_formal.matches_q[e]);
+      end
+      if (released) begin
+        matches_ok[e] = matches_ok[e]
+                      && (release_write.match_count == u_formal.matches_q[e]);
       end
     end
   end
@@ -541,6 +563,8 @@ module dmsn_tracker_harness
       tracker_invariant_queues : assert (queues_ok);
       tracker_invariant_slots : assert (&slot_ok);
       tracker_invariant_entries : assert (&entry_ok);
+      tracker_invariant_lookups : assert (&lookups_ok);
+      tracker_invariant_matches : assert (&matches_ok);
       tracker_invariant_reserve : assert (reserve_ok);
     end
   end
