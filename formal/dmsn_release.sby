@@ -4,12 +4,12 @@
 
 [tasks]
 slots induction
-report_order bounded
-report_slot proved
-capture_order proved
-report_packet bounded
-beat_order bounded
-progress
+reports induction
+report_slot proved single
+capture_order proved single
+report_packet bounded single
+beat_order bounded single
+progress single
 reach
 
 [options]
@@ -18,7 +18,6 @@ induction: mode prove
 induction: depth 2
 proved: mode prove
 bounded: mode bmc
-report_order: depth 15
 report_packet: depth 16
 beat_order: depth 19
 progress: mode bmc
@@ -38,11 +37,14 @@ reach: smtbmc bitwuzla
 progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --top dmsn_release_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_reorder.sv dmsn_egress.sv dmsn_release.sv dmsn_release_formal.sv dmsn_release_harness.sv
 prep -top dmsn_release_harness -flatten
 
-# Slot properties with the invariants that close their induction, and one
-# property per task otherwise
+# Slot properties with the invariants that close their induction. The
+# report order takes those invariants as proved and adds its own. The other
+# tasks check one property each.
 slots: delete c:u_formal.release_report_* c:u_formal.release_capture_order c:u_formal.release_beat_order
-~slots: delete c:release_invariant_*
-report_order: delete c:u_formal.release_* c:u_formal.release_report_order %d
+slots: delete c:u_formal.release_invariant_reports
+reports: delete c:u_formal.release_* c:u_formal.release_report_order c:u_formal.release_invariant_* %u %d
+reports: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_* %u c:u_formal.release_invariant_reports %d
+single: delete c:release_invariant_*
 report_slot: delete c:u_formal.release_* c:u_formal.release_report_slot %d
 capture_order: delete c:u_formal.release_* c:u_formal.release_capture_order %d
 report_packet: delete c:u_formal.release_* c:u_formal.release_report_packet %d

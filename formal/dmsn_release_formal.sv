@@ -54,6 +54,16 @@ module dmsn_release_formal
     input logic                 [1:0] op_valid,
     input logic                 [1:0] op_free,
     input entry_t               [1:0] op_entry,
+    input logic            [1:0][1:0] op_count,
+    input logic                 [1:0] op_more,
+    input logic                 [1:0] op_close,
+    input tag_t                 [1:0] op_tag,
+    input logic                 [1:0] report_closed,
+    input logic                       retire_report,
+    input logic                       egress_report,
+    input match_count_t         [1:0] report_count,
+    input logic                 [1:0] report_overflow,
+    input tag_t                 [1:0] report_tag,
     input logic  [SLOT_DATA_BITS-1:0] slot_memory        [REORDER_ENTRIES]
 );
 
@@ -367,6 +377,98 @@ module dmsn_release_formal
     assign owed_ok[e] = (claims == 2'(owed_q[e]));
   end
 
+  // Report slots against the expected reports. Each expected report has a
+  // closed report slot, the oldest at the egress pointer. A slot is ready
+  // once its closing op has left the drain pipe, and until then the ops
+  // still in the pipe complete it. The open slot holds the matches of the
+  // retired slots of the open packet and the pairs already sent by the head.
+  localparam int ACCUMULATED_BITS = MATCH_COUNT_BITS + 2;
+
+  typedef logic [ACCUMULATED_BITS-1:0] accumulated_t;
+
+  logic         [1:0] op_here        [2];
+  accumulated_t [1:0] accumulated;
+  logic         [1:0] flagged;
+  logic         [1:0] closing;
+  tag_t         [1:0] closing_tag;
+  logic               reports_ok;
+  accumulated_t       open_sum;
+
+  // The older op is in stage 1, and an op behind a closing op fills the
+  // other slot
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      op_here[r][1] = op_valid[1] && (update_report == 1'(r));
+      op_here[r][0] = op_valid[0]
+                    && ((update_report ^ (op_valid[1] && op_close[1])) == 1'(r));
+      accumulated[r] = accumulated_t'(report_count[r]);
+      flagged[r] = report_overflow[r];
+      closing[r] = 1'b0;
+      closing_tag[r] = '0;
+      for (int stage = 0; stage < 2; stage++) begin
+        if (op_here[r][stage]) begin
+          accumulated[r] = accumulated[r] + accumulated_t'(op_count[stage]);
+          flagged[r] = flagged[r] || op_more[stage];
+          if (op_close[stage]) begin
+            closing[r] = 1'b1;
+            closing_tag[r] = op_tag[stage];
+          end
+        end
+      end
+      flagged[r] = flagged[r] || (accumulated[r] > accumulated_t'(REPORT_CAP));
+    end
+  end
+
+  function automatic match_count_t capped(input accumulated_t total);
+    return (total > accumulated_t'(REPORT_CAP)) ? CAP : match_count_t'(total);
+  endfunction
+
+  assign open_sum = accumulated_t'(sum_q) + accumulated_t'({head_pair, 1'b0});
+
+  always_comb begin
+    logic open_slot;
+    reports_ok = (expect_count_q <= 2)
+        && (retire_report == (egress_report ^ expect_count_q[0]))
+        && (report_closed[egress_report] == (expect_count_q != '0))
+        && (report_closed[!egress_report] == (expect_count_q == 2))
+        && (retire_report == (update_report ^ (op_valid[1] && op_close[1])
+                              ^ (op_valid[0] && op_close[0])));
+    for (int i = 0; i < 2; i++) begin
+      logic slot;
+      slot = egress_report ^ 1'(i);
+      if (i < expect_count_q) begin
+        if (report_ready[slot]) begin
+          reports_ok = reports_ok && (op_here[slot] == '0)
+              && (report_count[slot] == expect_q[i].count)
+              && (report_overflow[slot] == expect_q[i].overflow)
+              && (report_tag[slot] == expect_q[i].tag);
+        end else begin
+          reports_ok = reports_ok && closing[slot]
+              && (capped(accumulated[slot]) == expect_q[i].count)
+              && (flagged[slot] == expect_q[i].overflow)
+              && (closing_tag[slot] == expect_q[i].tag);
+        end
+      end
+    end
+
+    // Open slot, or with two reports waiting no retire at all
+    open_slot = retire_report;
+    if (expect_count_q == 2) begin
+      reports_ok = reports_ok && (head_pair == '0) && (sum_q == '0) && !more_q;
+    end else begin
+      reports_ok = reports_ok && !report_ready[open_slot] && !closing[open_slot]
+          && (capped(accumulated[open_slot]) == capped(open_sum))
+          && (flagged[open_slot] == (more_q || (open_sum > accumulated_t'(REPORT_CAP))))
+          && (sum_q <= SUM_BITS'(REPORT_CAP + 1));
+    end
+
+    // With nothing expected the other slot is idle
+    if (expect_count_q == '0) begin
+      reports_ok = reports_ok && !report_ready[!open_slot] && (op_here[!open_slot] == '0)
+          && (report_count[!open_slot] == '0) && !report_overflow[!open_slot];
+    end
+  end
+
   // ==========================================================================
   // Progress
   // ==========================================================================
@@ -418,6 +520,7 @@ module dmsn_release_formal
       release_invariant_fetch : assert (fetch_ok);
       release_invariant_pair : assert (pair_ok);
       release_invariant_owed : assert (&owed_ok);
+      release_invariant_reports : assert (reports_ok);
 `ifdef DMSN_FORMAL_PROGRESS
       release_retire_progress : assert (retire_age_q < RETIRE_LIMIT);
       release_report_progress : assert (report_age_q < REPORT_LIMIT);
@@ -475,6 +578,9 @@ module dmsn_release_formal
   release_invariant_owed :
   assert property (@(posedge clk) disable iff (!rst_n) &owed_ok);
 
+  release_invariant_reports :
+  assert property (@(posedge clk) disable iff (!rst_n) reports_ok);
+
   release_retire_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
     head_waiting |-> ##[0:RETIRE_BOUND-1] head_pop);
@@ -530,6 +636,16 @@ bind dmsn_release dmsn_release_formal u_release_formal (
     .op_valid                      (u_reorder.op_valid_q),
     .op_free                       ({u_reorder.op_q[1].free, u_reorder.op_q[0].free}),
     .op_entry                      ({u_reorder.op_q[1].entry, u_reorder.op_q[0].entry}),
+    .op_count                      ({u_reorder.op_q[1].count, u_reorder.op_q[0].count}),
+    .op_more                       ({u_reorder.op_q[1].more, u_reorder.op_q[0].more}),
+    .op_close                      ({u_reorder.op_q[1].close, u_reorder.op_q[0].close}),
+    .op_tag                        ({u_reorder.op_q[1].tag, u_reorder.op_q[0].tag}),
+    .report_closed                 (u_reorder.report_closed_q),
+    .retire_report                 (u_reorder.retire_report_q),
+    .egress_report                 (u_reorder.egress_report_q),
+    .report_count                  (u_reorder.report_count_q),
+    .report_overflow               (u_reorder.report_overflow_q),
+    .report_tag                    (u_reorder.report_tag_q),
     .slot_memory                   ('{default: '0})
 );
 `endif

@@ -149,6 +149,20 @@ module dmsn_release_harness
                                        u_release.u_reorder.op_q[0].free}),
       .op_entry                      ({u_release.u_reorder.op_q[1].entry,
                                        u_release.u_reorder.op_q[0].entry}),
+      .op_count                      ({u_release.u_reorder.op_q[1].count,
+                                       u_release.u_reorder.op_q[0].count}),
+      .op_more                       ({u_release.u_reorder.op_q[1].more,
+                                       u_release.u_reorder.op_q[0].more}),
+      .op_close                      ({u_release.u_reorder.op_q[1].close,
+                                       u_release.u_reorder.op_q[0].close}),
+      .op_tag                        ({u_release.u_reorder.op_q[1].tag,
+                                       u_release.u_reorder.op_q[0].tag}),
+      .report_closed                 (u_release.u_reorder.report_closed_q),
+      .retire_report                 (u_release.u_reorder.retire_report_q),
+      .egress_report                 (u_release.u_reorder.egress_report_q),
+      .report_count                  (u_release.u_reorder.report_count_q),
+      .report_overflow               (u_release.u_reorder.report_overflow_q),
+      .report_tag                    (u_release.u_reorder.report_tag_q),
       .slot_memory                   (u_release.u_reorder.u_slot_ram.g_flops.memory)
   );
 
