@@ -7,7 +7,6 @@ slots induction
 reports induction
 report_slot proved single
 capture_order proved single
-report_packet bounded single
 beat_order bounded single
 progress single
 reach
@@ -18,7 +17,6 @@ induction: mode prove
 induction: depth 2
 proved: mode prove
 bounded: mode bmc
-report_packet: depth 16
 beat_order: depth 19
 progress: mode bmc
 progress: depth 24
@@ -41,13 +39,12 @@ prep -top dmsn_release_harness -flatten
 # report order takes those invariants as proved and adds its own. The other
 # tasks check one property each.
 slots: delete c:u_formal.release_report_* c:u_formal.release_capture_order c:u_formal.release_beat_order
-slots: delete c:u_formal.release_invariant_reports
-reports: delete c:u_formal.release_* c:u_formal.release_report_order c:u_formal.release_invariant_* %u %d
-reports: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_* %u c:u_formal.release_invariant_reports %d
+slots: delete c:u_formal.release_invariant_reports c:u_formal.release_invariant_tags c:release_invariant_chain
+reports: delete c:u_formal.release_* c:u_formal.release_report_order c:u_formal.release_report_packet c:u_formal.release_invariant_* %u %u %d
+reports: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_* %u c:u_formal.release_invariant_reports c:u_formal.release_invariant_tags c:release_invariant_chain %u %u %d
 single: delete c:release_invariant_*
 report_slot: delete c:u_formal.release_* c:u_formal.release_report_slot %d
 capture_order: delete c:u_formal.release_* c:u_formal.release_capture_order %d
-report_packet: delete c:u_formal.release_* c:u_formal.release_report_packet %d
 beat_order: delete c:u_formal.release_* c:u_formal.release_beat_order %d
 progress: delete c:u_formal.release_* c:u_formal.release_*_progress %d
 ~reach: chformal -cover -remove

@@ -64,6 +64,8 @@ module dmsn_release_formal
     input match_count_t         [1:0] report_count,
     input logic                 [1:0] report_overflow,
     input tag_t                 [1:0] report_tag,
+    input logic                       egress_head_valid,
+    input logic                       egress_ended,
     input logic  [SLOT_DATA_BITS-1:0] slot_memory        [REORDER_ENTRIES]
 );
 
@@ -469,6 +471,31 @@ module dmsn_release_formal
     end
   end
 
+  // Reports are handed to egress in tag order. The expected reports carry the
+  // tags that follow the reports already handed, and the egress head is the
+  // packet whose report is handed next.
+  tag_t handed_q;
+  logic tags_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_q <= '0;
+    end else if (egress_reorder_report_done) begin
+      handed_q <= handed_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    tags_ok = (capture_next_q == handed_q + tag_t'(egress_head_valid))
+        && (!egress_head_valid || (head_tag == handed_q))
+        && (capture_tag == capture_next_q - tag_t'(egress_head_valid && !egress_ended));
+    for (int i = 0; i < 2; i++) begin
+      if (i < expect_count_q) begin
+        tags_ok = tags_ok && (expect_q[i].tag == handed_q + tag_t'(i));
+      end
+    end
+  end
+
   // ==========================================================================
   // Progress
   // ==========================================================================
@@ -521,6 +548,7 @@ module dmsn_release_formal
       release_invariant_pair : assert (pair_ok);
       release_invariant_owed : assert (&owed_ok);
       release_invariant_reports : assert (reports_ok);
+      release_invariant_tags : assert (tags_ok);
 `ifdef DMSN_FORMAL_PROGRESS
       release_retire_progress : assert (retire_age_q < RETIRE_LIMIT);
       release_report_progress : assert (report_age_q < REPORT_LIMIT);
@@ -580,6 +608,9 @@ module dmsn_release_formal
 
   release_invariant_reports :
   assert property (@(posedge clk) disable iff (!rst_n) reports_ok);
+
+  release_invariant_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_ok);
 
   release_retire_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -646,6 +677,8 @@ bind dmsn_release dmsn_release_formal u_release_formal (
     .report_count                  (u_reorder.report_count_q),
     .report_overflow               (u_reorder.report_overflow_q),
     .report_tag                    (u_reorder.report_tag_q),
+    .egress_head_valid             (u_egress.head_valid_q),
+    .egress_ended                  (u_egress.ended_q),
     .slot_memory                   ('{default: '0})
 );
 `endif

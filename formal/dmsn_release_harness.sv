@@ -163,6 +163,8 @@ module dmsn_release_harness
       .report_count                  (u_release.u_reorder.report_count_q),
       .report_overflow               (u_release.u_reorder.report_overflow_q),
       .report_tag                    (u_release.u_reorder.report_tag_q),
+      .egress_head_valid             (u_release.u_egress.head_valid_q),
+      .egress_ended                  (u_release.u_egress.ended_q),
       .slot_memory                   (u_release.u_reorder.u_slot_ram.g_flops.memory)
   );
 
@@ -299,8 +301,37 @@ module dmsn_release_harness
     assign held_ok[e] = (claims == OCCUPIED_BITS'(held_q[e]));
   end
 
+  // Packet tags step at every slot with last set, counted from the packets
+  // whose last slot has retired. A written slot holds the fields it was
+  // issued with.
+  logic [REORDER_ENTRIES-1:0] chain_ok;
+  tag_t                       closed;
+  slot_index_t                newest;
+  logic                       next_ok;
+
+  assign closed = u_formal.handed_q + tag_t'(u_formal.expect_count_q);
+  assign newest = u_formal.retire_q + slot_index_t'(occupied) - 1'b1;
+  assign next_ok = (occupied == '0) ? (packet_tag_q == closed)
+                 : (packet_tag_q == slot_tag_q[newest] + tag_t'(slot_last_q[newest]));
+
+  for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_chain
+    localparam slot_index_t SLOT = slot_index_t'(slot);
+    slot_index_t distance;
+
+    assign distance = SLOT - u_formal.retire_q;
+
+    assign chain_ok[slot] = !(OCCUPIED_BITS'(distance) < occupied)
+        || (((distance != '0) || (slot_tag_q[slot] == closed))
+            && (!(OCCUPIED_BITS'(distance) + 1'b1 < occupied)
+                || (slot_tag_q[SLOT+1'b1] == slot_tag_q[slot] + tag_t'(slot_last_q[slot])))
+            && (!u_formal.written_q[slot]
+                || ((u_formal.slot_tag_q[slot] == slot_tag_q[slot])
+                    && (u_formal.slot_last_q[slot] == slot_last_q[slot]))));
+  end
+
   always_comb begin
     if (rst_n) begin
+      release_invariant_chain : assert ((&chain_ok) && next_ok);
       release_invariant_occupancy : assert ((&occupancy_ok) && credits_ok);
       release_invariant_held : assert (&held_ok);
     end
