@@ -15,6 +15,13 @@ term. Under ``FORMAL`` the terms are checked with immediate assertions.
 Otherwise the same terms are checked with concurrent assertions, and the
 checker is bound into the unit for simulation.
 
+The slot, ownership, match and report properties of both units are proved
+for every depth by k-induction. Induction closes because strengthening
+invariants, which are properties in their own right, tie the ghost state to
+the unit's queues, pipelines, entry states and report slots. Two release
+properties are proved by ``pdr``. The order of the output beats and the
+progress properties are bounded.
+
 Files
 =====
 
@@ -24,11 +31,11 @@ The table lists the files.
 File                                Contents
 =================================== ==================================================
 ``formal/dmsn_tracker_formal.sv``   Tracker checker, its ghost state and bind
-``formal/dmsn_tracker_harness.sv``  Tracker harness and neighbour contracts
-``formal/dmsn_tracker.sby``         Tracker runs, one property per task
+``formal/dmsn_tracker_harness.sv``  Tracker harness, neighbour contracts, invariants
+``formal/dmsn_tracker.sby``         Tracker runs, one task per property group
 ``formal/dmsn_release_formal.sv``   Release checker, its ghost state and bind
-``formal/dmsn_release_harness.sv``  Release harness and neighbour contracts
-``formal/dmsn_release.sby``         Release runs, one property per task
+``formal/dmsn_release_harness.sv``  Release harness, neighbour contracts, invariants
+``formal/dmsn_release.sby``         Release runs, one task per property group
 ``formal/Makefile``                 Runs every task and prints the results
 =================================== ==================================================
 
@@ -123,88 +130,212 @@ Release     Output always ready, every packet ended and empty in the packet tabl
             no written beats
 =========== ======================================================================
 
-Properties
+Invariants
 ==========
 
-Every property is checked in a task of its own. A property marked "proved"
-holds in every reachable state (abc ``pdr``). A property marked "bounded"
-holds in every trace of the stated number of cycles from reset (abc ``bmc3``
-for safety, Bitwuzla through ``smtbmc`` for release progress), and nothing is
-claimed beyond it. The run times are wall-clock times of the last
-``make formal`` on an 8-core machine whose load average stood near 25 from
-other jobs. The whole target took 10 minutes.
+The invariants are asserted in the proof tasks together with the properties
+they support. Those of the tracker and the two release invariants that name
+harness state sit in the harnesses and exist only under ``FORMAL``. The other
+release invariants sit in the release checker and also run in simulation.
 
 Tracker
 -------
 
-The table gives the tracker properties.
+The table gives the tracker invariants. A slot is armed from its acceptance
+to its reorder write, and an entry holds its slot while it is active or
+finished and until its reorder write leaves.
 
-========================= ============================================== =========== ====== ========
-Property                  Statement                                      Kind, depth Result Time (s)
-========================= ============================================== =========== ====== ========
-``tracker_write_once``    A reorder write names a slot that was accepted bounded, 17 pass   163
-                          and not yet written, so no slot is written
-                          twice or without a candidate
-``tracker_write_fields``  A reorder write carries the mark, last flag    bounded, 18 pass   168
-                          and tag of the candidate accepted into its
-                          slot
-``tracker_entry_write``   The write of a slot that took an entry names   bounded, 14 pass   148
-                          that entry, follows the answer to its last
-                          lookup and counts every match, saturated at
-                          17. A slot without an entry writes no match
-``tracker_allocate_free`` An entry is allocated only while no slot holds bounded, 16 pass   121
-                          it, to an accepted slot that holds none
-``tracker_update_owned``  An extension row updates only a held entry     bounded, 15 pass   109
-``tracker_lookup_owned``  A lookup names a held entry and carries the    bounded, 14 pass   168
-                          tag of the slot that holds it
-``tracker_progress``      An accepted slot is written within 20 cycles   bounded, 24 pass   31
-                          (progress harness)
-========================= ============================================== =========== ====== ========
+============================= ==========================================================
+Invariant                     Statement
+============================= ==========================================================
+``tracker_invariant_queues``  The issue, immediate and walk queues keep their pointers
+                              in step. The issue queue fill plus the rows in stages 1
+                              and 2 is at most 4, and the immediate queue fill plus those
+                              rows at most 8, so no push is lost. The issued mask is
+                              clear while the issue queue is empty, lane 1 of the lookup
+                              register is valid only with lane 0, and nothing is in
+                              flight during the initialization sweep.
+``tracker_invariant_slots``   An armed slot is in exactly one place (stage 1, stage 2,
+                              the immediate queue, an entry that holds it or the reorder
+                              write register) and an unarmed slot in none. Each place
+                              carries the slot's mark, last flag and tag. A slot owned
+                              by an entry is armed, and that entry is held and records
+                              the slot. The collector's busy slots are the armed slots.
+``tracker_invariant_entries`` A free entry is not held, except in the cycle in which
+                              its reorder write with two matches or fewer leaves. An
+                              active or finished entry holds an armed slot and is not
+                              owed a free. A draining entry either waits for its reorder
+                              write or is owed a free by release. An active entry has
+                              one walk row in flight (walk queue, stage 1 or stage 2)
+                              when its walk flag is set and none otherwise. Both copies
+                              of the context RAM hold the slot, tag and last flag of a
+                              held entry.
+``tracker_invariant_reserve`` The free-entry count equals the free entries less the
+                              candidates reserved in stages 1 and 2. The entry chosen
+                              for the next allocation is free when stage 2 needs one.
+                              The write register names a draining entry, and a reorder
+                              write without an entry carries no match.
+``tracker_invariant_lookups`` An active entry's outstanding count equals the answers
+                              owed by the cache plus its lookups still queued (records
+                              of the issue queue not yet issued and lanes of the lookup
+                              register). Other entries have none. Every queued lookup
+                              carries the tag of its entry's slot, and every issue
+                              queue item has a record left to issue.
+``tracker_invariant_matches`` The lane counts of an active or finished entry sum to at
+                              most 16, the overflow flag is set only at 16, and the two
+                              give the ghost match count saturated at 17. The write
+                              register and the reorder write carry that count.
+============================= ==========================================================
 
 Release
 -------
 
-The table gives the release properties. Both progress properties are checked
-in one task.
+The table gives the release invariants. A slot is written from its reorder
+write until it retires, and the retire pointer is the ghost's next slot in
+slot order.
 
-=========================== ============================================== =========== ====== ========
-Property                    Statement                                      Kind, depth Result Time (s)
-=========================== ============================================== =========== ====== ========
-``release_write_once``      A reorder write names a slot that holds no     bounded, 20 pass   53
+============================== ========================================================
+Invariant                      Statement
+============================== ========================================================
+``release_invariant_slots``    A written slot either has its valid bit or lies between
+                               the retire pointer and the fetch pointer, never both.
+                               An unwritten slot has neither.
+``release_invariant_queue``    The prefetch queue holds the slots from the retire
+                               pointer on in slot order, each with the last flag, tag,
+                               match count and entry of its write.
+``release_invariant_fetch``    The fetch pointer leads the retire pointer by the queued
+                               slots and the slot being read, at most 4 in all. The
+                               slot being read is the one after the queue, and its read
+                               data is its write. The queue pointers are in step.
+``release_invariant_stored``   A slot with its valid bit holds its write in the slot
+                               RAM. The term reads the RAM's flop model, so it is
+                               checked in the proofs only.
+``release_invariant_pair``     The pair being retired lies within the head's kept
+                               matches, and it is 0 while there is no head.
+``release_invariant_owed``     An entry owed a free has exactly one free in the drain
+                               pipe or the free register, and no other entry has one.
+``release_invariant_reports``  Each expected report has a closed report slot, the
+                               oldest at the egress pointer. A ready slot holds the
+                               expected count, overflow flag and tag. A closed slot
+                               that is not ready has its closing op in the drain pipe,
+                               and with the ops ahead of it in the pipe it makes up the
+                               expected report. The open slot and its ops in the pipe
+                               hold the matches of the retired slots of the open packet
+                               and the pairs already sent by the head, capped at 16.
+                               The retire, update and egress pointers agree with the
+                               closing ops in flight.
+``release_invariant_tags``     The expected reports carry the tags that follow the
+                               reports already handed to egress. The egress head, when
+                               valid, is the packet whose report is handed next, and
+                               the packet table pointer is the next packet to capture,
+                               or the head while its end is still to be taken.
+``release_invariant_occupancy`` The slots from the retire pointer up to the collector's
+                               next slot are issued or written, never both, and their
+                               number is the credits taken. Other slots are neither
+                               (harness).
+``release_invariant_held``     An entry that the tracker holds for drain belongs to
+                               exactly one written slot with more than two matches, or
+                               is owed its free (harness).
+``release_invariant_chain``    Along the slots from the retire pointer, the packet tag
+                               steps by one after each slot with last set, starting
+                               from the packets already closed, and the collector's
+                               next tag follows the newest slot. A written slot holds
+                               the last flag and tag it was issued with (harness).
+============================== ========================================================
+
+Properties
+==========
+
+A property marked "induction" is proved for every depth by k-induction with
+the invariants (Bitwuzla through ``smtbmc``). The depth of these tasks is 2,
+which is one induction step, because the clocked assertions of the checkers
+sample the cycle before the clock edge. A property marked "pdr" is proved for
+every depth by abc ``pdr`` without added invariants. A property marked
+"bounded" holds in every trace of the stated number of cycles from reset (abc
+``bmc3`` for safety and the tracker's progress, Bitwuzla through ``smtbmc``
+for release progress), and nothing is claimed beyond it. The times are the
+wall-clock times of the tasks in ``make formal JOBS=3`` (section Running).
+
+Tracker
+-------
+
+The tracker's induction is split into three tasks so that they run in
+parallel. The ``lookups`` task takes the invariants proved by ``ownership``
+as assumptions, and ``matches`` takes those of both, which is sound because
+each assumed invariant is proved in its own task without them. The table
+gives the tracker properties.
+
+========================= ============================================== ============ =========
+Property                  Statement                                      Kind         Task
+========================= ============================================== ============ =========
+``tracker_write_once``    A reorder write names a slot that was accepted induction    ownership
+                          and not yet written, so no slot is written
+                          twice or without a candidate
+``tracker_write_fields``  A reorder write carries the mark, last flag    induction    ownership
+                          and tag of the candidate accepted into its
+                          slot
+``tracker_allocate_free`` An entry is allocated only while no slot holds induction    ownership
+                          it, to an accepted slot that holds none
+``tracker_update_owned``  An extension row updates only a held entry     induction    ownership
+``tracker_lookup_owned``  A lookup names a held entry and carries the    induction    lookups
+                          tag of the slot that holds it
+``tracker_entry_write``   The write of a slot that took an entry names   induction    matches
+                          that entry, follows the answer to its last
+                          lookup and counts every match, saturated at
+                          17. A slot without an entry writes no match
+``tracker_progress``      An accepted slot is written within 20 cycles   bounded, 24  progress
+                          (progress harness)
+========================= ============================================== ============ =========
+
+Release
+-------
+
+The release invariants are proved in the ``slots`` task, except those of the
+report slots, tags and tag chain, which are proved in ``reports`` with the
+others taken as assumptions. The table gives the release properties. Both
+progress properties are checked in one task.
+
+=========================== ============================================== ============ =============
+Property                    Statement                                      Kind         Task
+=========================== ============================================== ============ =============
+``release_write_once``      A reorder write names a slot that holds no     induction    slots
                             write still to retire
-``release_retire_order``    Slots retire one at a time in slot order, each bounded, 18 pass   276
+``release_retire_order``    Slots retire one at a time in slot order, each induction    slots
                             after its write
-``release_report_order``    The report handed to egress is that of the     bounded, 15 pass   193
+``release_drain_owned``     A drain names the entry of the head slot,      induction    slots
+                            written with more than two matches, and a pair
+                            from 1 to its last kept pair
+``release_free_once``       An entry is freed once, after its slot retired induction    slots
+                            with more than two matches
+``release_report_order``    The report handed to egress is that of the     induction    reports
                             next packet, with the kept matches of its
                             slots (none for a bare mark) summed and capped
                             at 16, and overflow set exactly when more
                             existed
-``release_report_slot``     A report slot waiting for egress is never      proved      pass   372
-                            written
-``release_drain_owned``     A drain names the entry of the head slot,      bounded, 17 pass   158
-                            written with more than two matches, and a pair
-                            from 1 to its last kept pair
-``release_free_once``       An entry is freed once, after its slot retired bounded, 18 pass   158
-                            with more than two matches
-``release_capture_order``   Egress takes packets from the packet table in  proved      pass   57
-                            tag order
-``release_report_packet``   Egress pairs each report with the packet of    bounded, 16 pass   84
+``release_report_packet``   Egress pairs each report with the packet of    induction    reports
                             the same tag
-``release_beat_order``      Every output beat carries the sequence field   bounded, 19 pass   99
+``release_report_slot``     A report slot waiting for egress is never      pdr          report_slot
+                            written
+``release_capture_order``   Egress takes packets from the packet table in  pdr          capture_order
+                            tag order
+``release_beat_order``      Every output beat carries the sequence field   bounded, 19  beat_order
                             of the oldest unsent packet, payload never
                             follows a report beat, and tlast is set only
                             on report beats
-``release_retire_progress`` A written slot at the head retires within 16   bounded, 24 pass   259
+``release_retire_progress`` A written slot at the head retires within 16   bounded, 24  progress
                             cycles (progress harness)
-``release_report_progress`` While a report is owed, a packet ends on the   bounded, 24 pass   259
+``release_report_progress`` While a report is owed, a packet ends on the   bounded, 24  progress
                             output within 24 cycles (progress harness)
-=========================== ============================================== =========== ====== ========
+=========================== ============================================== ============ =============
 
 Reachability
 ------------
 
-A cover task per unit shows that the bounded runs reach the behaviour they
-check. The table gives the cover statements, which sit in the harnesses.
+A cover task per unit shows that the runs reach the behaviour they check. The
+table gives the cover statements, which sit in the harnesses. The cover tasks
+take the harness invariants as assumptions, so the covers also show that the
+invariants assumed by the tracker's ``lookups`` and ``matches`` tasks leave
+that behaviour reachable.
 
 =============================== ========================================== =========
 Cover                           Event                                      Unit
@@ -224,17 +355,22 @@ Cover                           Event                                      Unit
                                 slot credit
 =============================== ========================================== =========
 
-Every cover statement was reached, within 16 cycles for the tracker
-(233 s) and 20 cycles for release (252 s).
+Every cover statement was reached, within 16 cycles for the tracker and 20
+cycles for release.
 
 Running
 =======
 
-``make formal`` runs every task and prints one line per task with its result
-and run time in seconds. It fails unless every task ends in PASS. A task that
-times out (600 s), errors or finds a counterexample fails. The work folders,
-logs and any counterexample trace (``engine_0/trace.vcd``) are left in
-``build/formal``.
+``make formal`` runs every task as a job of its own, ``JOBS`` at a time, and
+prints one line per task with its result and run time in seconds. It fails
+unless every task ends in PASS. A task that times out (600 s), errors, finds a
+counterexample or ends undecided fails. The work folders, logs and any
+counterexample trace (``engine_0/trace.vcd``, or ``trace_induct.vcd`` for a
+failed induction step) are left in ``build/formal``. The table gives the
+times of one run of ``make formal JOBS=3`` on an 8-core machine shared with
+other jobs.
+
+RUN_TIMES_TABLE
 
 Simulation
 ==========
@@ -275,9 +411,27 @@ are evaluated.
 Limits
 ======
 
-Most properties are bounded, because neither induction nor ``pdr`` closed on
-the full units within the run-time limit. A depth of 14 to 20 cycles from
-reset covers the first few candidates from acceptance to reorder write, and
-the first slots from write to the output, but not a full reorder buffer or
-every tracker entry in use. The progress bounds hold only in traces of the stated depth with the
-neighbour timing of the progress harnesses, and are not worst-case latencies.
+``release_beat_order`` stays bounded at 19 cycles. Neither plain induction
+nor ``pdr`` closed on it within the run-time limit, and no invariant yet
+ties the beats in the read pipe and the output queue, and the packets still
+live in the ingress, to the ghost sequence table. The depth does not cover
+the longest life of a slot or of a packet. In the safety harness the tracker
+may hold a slot's write, and the output may stall, for any number of cycles,
+so no finite depth covers that life. At the layout size a slot issued in
+cycle 1 is written no earlier than cycle 2 and retires no earlier than cycle
+4, and its credit returns in cycle 5. The 17th slot, the first to reuse a
+reorder slot, is therefore issued no earlier than cycle 17, so the run
+reaches a reused slot only in its last cycles, and never a reused packet tag.
+
+The progress properties stay bounded by design. Their depth of 24 cycles
+covers the life of slots accepted in the first few cycles after reset with
+the neighbour timing of the progress harnesses. It does not cover a slot
+accepted while all 8 tracker entries and all 16 reorder slots are in use, so
+the bounds are not worst-case latencies.
+
+The invariants read the context RAM, the slot RAM, the queues and the
+pipelines by hierarchical name, and the copies of the queue and slot layouts
+in the harnesses and the release checker must follow any change to those
+structures. A change to the RTL that breaks such a name stops the
+elaboration of the proof, which fails the run, while a change to a layout
+that keeps the width is found only as a failed induction.

@@ -26,10 +26,12 @@ Latency margin                                  The all-hit latency figure is 47
                                                 one more pipeline stage on the candidate path
                                                 would miss the target (``make test-top_figures``,
                                                 ``make test-top_figures_large``)
-Formal depth                                    15 of the 17 SymbiYosys properties are bounded
-                                                proofs of 14 to 24 cycles from reset. Only two
-                                                release properties are proved for every depth
-                                                (``make formal``)
+Formal depth                                    The release beat order is bounded at 19
+                                                cycles from reset, which reaches a reused
+                                                reorder slot only in its last cycles, and the
+                                                three progress properties at 24 cycles. The
+                                                other 14 properties are proved for every
+                                                depth (``make formal``)
 Coverage start state                            Verilator starts every variable at zero in the
                                                 coverage run, while the simulator starts from a
                                                 random state (``make coverage``)

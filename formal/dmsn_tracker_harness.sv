@@ -326,54 +326,48 @@ module dmsn_tracker_harness
 
   for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_slot
     localparam slot_index_t SLOT = slot_index_t'(slot);
-    count_t places;
-    logic   fields_ok;
+    count_t                     places;
+    logic                       fields_ok;
+    logic                       owner;
+    logic   [TAG_BITS + 1 : 0] expected;
+
+    assign owner    = u_formal.slot_owner_q[slot];
+    assign expected = {u_formal.slot_mark_q[slot], u_formal.slot_last_q[slot],
+                       u_formal.slot_tag_q[slot]};
 
     always_comb begin
       places = '0;
       fields_ok = 1'b1;
       if (home_row_s1 && (candidate_s1.slot == SLOT)) begin
         places = places + 1'b1;
-        fields_ok = fields_ok && !u_formal.slot_owner_q[slot]
-                  && (candidate_s1.mark == u_formal.slot_mark_q[slot])
-                  && (candidate_s1.last == u_formal.slot_last_q[slot])
-                  && (candidate_s1.tag == u_formal.slot_tag_q[slot])
-                  && (u_tracker.mark_s1 == candidate_s1.mark);
+        fields_ok = fields_ok && !owner && (u_tracker.mark_s1 == candidate_s1.mark)
+                  && ({candidate_s1.mark, candidate_s1.last, candidate_s1.tag} == expected);
       end
       if (home_row_s2 && (context_s2.slot == SLOT)) begin
         places = places + 1'b1;
-        fields_ok = fields_ok && !u_formal.slot_owner_q[slot]
-                  && (context_s2.mark == u_formal.slot_mark_q[slot])
-                  && (context_s2.last == u_formal.slot_last_q[slot])
-                  && (context_s2.tag == u_formal.slot_tag_q[slot])
-                  && (u_tracker.mark_s2 == context_s2.mark);
+        fields_ok = fields_ok && !owner && (u_tracker.mark_s2 == context_s2.mark)
+                  && ({context_s2.mark, context_s2.last, context_s2.tag} == expected);
       end
       for (int item = 0; item < 8; item++) begin
         reorder_write_t queued;
         queued = u_tracker.u_entries.u_immediate_fifo.storage_q[3'(immediate_read + 3'(item))];
         if ((4'(item) < immediate_fill) && (queued.slot == SLOT)) begin
           places = places + 1'b1;
-          fields_ok = fields_ok && !u_formal.slot_owner_q[slot]
-                    && (queued.mark == u_formal.slot_mark_q[slot])
-                    && (queued.last == u_formal.slot_last_q[slot])
-                    && (queued.tag == u_formal.slot_tag_q[slot])
-                    && (queued.match_count == '0);
+          fields_ok = fields_ok && !owner && (queued.match_count == '0)
+                    && ({queued.mark, queued.last, queued.tag} == expected);
         end
       end
       for (int e = 0; e < TRACKER_ENTRIES; e++) begin
         if (entry_holds[e] && (u_formal.entry_slot_q[e] == SLOT)) begin
           places = places + 1'b1;
-          fields_ok = fields_ok && u_formal.slot_owner_q[slot]
-                    && (u_formal.slot_entry_q[slot] == entry_t'(e))
+          fields_ok = fields_ok && owner && (u_formal.slot_entry_q[slot] == entry_t'(e))
                     && !u_formal.slot_mark_q[slot];
         end
       end
       if (release_valid && (release_write.slot == SLOT)) begin
         places = places + 1'b1;
         fields_ok = fields_ok
-                  && (release_write.mark == u_formal.slot_mark_q[slot])
-                  && (release_write.last == u_formal.slot_last_q[slot])
-                  && (release_write.tag == u_formal.slot_tag_q[slot]);
+                  && ({release_write.mark, release_write.last, release_write.tag} == expected);
       end
     end
 
