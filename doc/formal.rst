@@ -400,13 +400,17 @@ Test                        Build   Checkers     Result
 =========================== ======= ============ ======================
 ``tracker`` (9 tests)       small   tracker      pass
 ``release`` (8 tests)       small   release      pass
+``release_large`` (8 tests) large   release      pass
 ``top_scan`` (10 tests)     small   both         pass
 =========================== ======= ============ ======================
 
 A copy of each checker with its write-once term made false was run the same
 way. The release copy failed all 8 release tests, and the tracker copy logged
 assertion failures in the tracker tests, which shows that the bound checkers
-are evaluated.
+are evaluated. A copy of the release checker with its fetch invariant made
+false failed all 8 release tests, so the invariants are evaluated as well.
+The tracker invariants and the harness invariants of release exist only in
+the proofs.
 
 Limits
 ======
