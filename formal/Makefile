@@ -6,11 +6,11 @@ BUILD_DIR ?= ../build/formal
 JOBS      ?= $(shell nproc)
 
 TRACKER_TASKS := ownership lookups matches progress reach
-RELEASE_TASKS := slots reports report_slot capture_order beat_order progress reach
+RELEASE_TASKS := slots reports beats report_slot capture_order progress reach
 
 # Longest runs first, so the job slots fill evenly
 RUNS := tracker_lookups tracker_matches tracker_ownership release_report_slot release_reach \
-        tracker_reach release_progress release_beat_order release_capture_order release_slots \
+        tracker_reach release_beats release_progress release_capture_order release_slots \
         release_reports tracker_progress
 
 .PHONY: all runs summary

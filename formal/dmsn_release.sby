@@ -5,9 +5,9 @@
 [tasks]
 slots induction
 reports induction
+beats induction
 report_slot proved single
 capture_order proved single
-beat_order bounded single
 progress single
 reach
 
@@ -16,8 +16,6 @@ timeout 600
 induction: mode prove
 induction: depth 2
 proved: mode prove
-bounded: mode bmc
-beat_order: depth 19
 progress: mode bmc
 progress: depth 24
 reach: mode cover
@@ -26,7 +24,6 @@ reach: depth 20
 [engines]
 induction: smtbmc bitwuzla
 proved: abc pdr
-bounded: abc bmc3
 progress: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
@@ -36,16 +33,19 @@ progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --to
 prep -top dmsn_release_harness -flatten
 
 # Slot properties with the invariants that close their induction. The
-# report order takes those invariants as proved and adds its own. The other
-# tasks check one property each.
+# report and beat tasks take the invariants proved before them as
+# assumptions and add their own. The other tasks check one property each.
 slots: delete c:u_formal.release_report_* c:u_formal.release_capture_order c:u_formal.release_beat_order
 slots: delete c:u_formal.release_invariant_reports c:u_formal.release_invariant_tags c:release_invariant_chain
+slots: delete c:u_formal.release_invariant_beats c:release_invariant_live
 reports: delete c:u_formal.release_* c:u_formal.release_report_order c:u_formal.release_report_packet c:u_formal.release_invariant_* %u %u %d
+reports: delete c:u_formal.release_invariant_beats c:release_invariant_live
 reports: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_* %u c:u_formal.release_invariant_reports c:u_formal.release_invariant_tags c:release_invariant_chain %u %u %d
+beats: delete c:u_formal.release_* c:u_formal.release_beat_order c:u_formal.release_invariant_* %u %d
+beats: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_* %u c:u_formal.release_invariant_beats c:release_invariant_live %u %d
 single: delete c:release_invariant_*
 report_slot: delete c:u_formal.release_* c:u_formal.release_report_slot %d
 capture_order: delete c:u_formal.release_* c:u_formal.release_capture_order %d
-beat_order: delete c:u_formal.release_* c:u_formal.release_beat_order %d
 progress: delete c:u_formal.release_* c:u_formal.release_*_progress %d
 ~reach: chformal -cover -remove
 reach: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_*

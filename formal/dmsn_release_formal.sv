@@ -10,6 +10,8 @@ module dmsn_release_formal
     parameter int SLOT_DATA_BITS = 1 + TAG_BITS + POS_BITS + 1 + MATCH_COUNT_BITS + 2 * SIG_BITS
                                  + TRACKER_BITS,
     parameter int PREFETCH_BITS = REORDER_BITS + SLOT_DATA_BITS,
+    parameter int OUT_BEAT_BITS = BEAT_BITS + BEAT_BYTES + 1 + TUSER_OUT_BITS + 1
+                                + BEAT_COUNT_BITS,
     parameter bit CHECK_SLOT_RAM = 1'b0
 ) (
     input logic                 clk,
@@ -66,6 +68,17 @@ module dmsn_release_formal
     input tag_t                 [1:0] report_tag,
     input logic                       egress_head_valid,
     input logic                       egress_ended,
+    input logic                       report_active,
+    input tuser_in_t                  head_user,
+    input tuser_in_t                  report_user,
+    input logic                 [2:0] pipe_valid,
+    input logic                 [2:0] pipe_last,
+    input tuser_out_t           [2:0] pipe_user,
+    input logic                 [3:0] out_count,
+    input logic                 [2:0] out_read,
+    input logic                 [2:0] out_write,
+    input logic   [OUT_BEAT_BITS-1:0] out_item           [8],
+    input logic                 [3:0] out_credit,
     input logic  [SLOT_DATA_BITS-1:0] slot_memory        [REORDER_ENTRIES]
 );
 
@@ -101,6 +114,16 @@ module dmsn_release_formal
     slot_index_t slot;
     slot_copy_t  data;
   } prefetch_copy_t;
+
+  // Copy of the output queue's beat layout
+  typedef struct packed {
+    beat_data_t                 data;
+    logic [BEAT_BYTES-1:0]      keep;
+    logic                       last;
+    tuser_out_t                 user;
+    logic                       extra;
+    logic [BEAT_COUNT_BITS-1:0] bytes;
+  } beat_copy_t;
 
   // ==========================================================================
   // Ghost slots, in slot order
@@ -495,6 +518,70 @@ module dmsn_release_formal
     end
   end
 
+  // Beats in the output queue and the read pipe, oldest first, belong to the
+  // packets from the oldest unsent one on, each packet's beats ending with
+  // its last report beat. The packets captured and not yet sent number at
+  // most TAGS, so no live packet's sequence field is overwritten.
+  logic [TAG_BITS:0] unsent_q;
+  logic              beats_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent_q <= '0;
+    end else if (capture != (out_pop && m_axis_tlast)) begin
+      unsent_q <= capture ? unsent_q + 1'b1 : unsent_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    tag_t              beat_tag;
+    logic              reporting;
+    logic              trailing;
+    logic [TAG_BITS:0] lasts;
+    beat_copy_t        queued;
+    beats_ok = (unsent_q <= (TAG_BITS + 1)'(TAGS))
+        && (capture_next_q == out_tag_q + tag_t'(unsent_q))
+        && (out_count <= 4'd8) && (out_write == out_read + 3'(out_count))
+        && (5'(out_credit) + 5'(pipe_valid[0]) + 5'(pipe_valid[1]) + 5'(pipe_valid[2])
+            + 5'(out_count) == 5'd8);
+    beat_tag = out_tag_q;
+    reporting = in_report_q;
+    trailing = 1'b0;
+    lasts = '0;
+    for (int item = 0; item < 11; item++) begin
+      logic       present;
+      logic       last;
+      tuser_out_t user;
+      queued = beat_copy_t'(out_item[3'(out_read + 3'(item))]);
+      if (item < 8) begin
+        present = (4'(item) < out_count);
+        last    = queued.last;
+        user    = queued.user;
+      end else begin
+        present = pipe_valid[10-item];
+        last    = pipe_last[10-item];
+        user    = pipe_user[10-item];
+      end
+      if (present) begin
+        beats_ok = beats_ok && (user.fields.seq[TAG_BITS-1:0] == packet_seq_q[beat_tag])
+            && !(reporting && !user.report) && !(last && !user.report);
+        trailing = !last;
+        if (last) begin
+          beat_tag  = beat_tag + 1'b1;
+          reporting = 1'b0;
+          lasts     = lasts + 1'b1;
+        end else if (user.report) begin
+          reporting = 1'b1;
+        end
+      end
+    end
+    beats_ok = beats_ok && (beat_tag == handed_q - tag_t'(report_active))
+        && (!reporting || report_active) && (!trailing || report_active || egress_head_valid)
+        && (unsent_q == lasts + (TAG_BITS + 1)'(report_active) + (TAG_BITS + 1)'(egress_head_valid))
+        && (!report_active || (report_user.seq[TAG_BITS-1:0] == packet_seq_q[beat_tag]))
+        && (!egress_head_valid || (head_user.seq[TAG_BITS-1:0] == packet_seq_q[handed_q]));
+  end
+
   // ==========================================================================
   // Progress
   // ==========================================================================
@@ -548,6 +635,7 @@ module dmsn_release_formal
       release_invariant_owed : assert (&owed_ok);
       release_invariant_reports : assert (reports_ok);
       release_invariant_tags : assert (tags_ok);
+      release_invariant_beats : assert (beats_ok);
 `ifdef DMSN_FORMAL_PROGRESS
       release_retire_progress : assert (retire_age_q < RETIRE_LIMIT);
       release_report_progress : assert (report_age_q < REPORT_LIMIT);
@@ -610,6 +698,9 @@ module dmsn_release_formal
 
   release_invariant_tags :
   assert property (@(posedge clk) disable iff (!rst_n) tags_ok);
+
+  release_invariant_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_ok);
 
   release_retire_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -678,6 +769,19 @@ bind dmsn_release dmsn_release_formal u_release_formal (
     .report_tag                    (u_reorder.report_tag_q),
     .egress_head_valid             (u_egress.head_valid_q),
     .egress_ended                  (u_egress.ended_q),
+    .report_active                 (u_egress.report_active_q),
+    .head_user                     (u_egress.user_q),
+    .report_user                   (u_egress.report_user_q),
+    .pipe_valid                    (u_egress.pipe_valid_q),
+    .pipe_last                     ({u_egress.pipe_q[2].beat.last, u_egress.pipe_q[1].beat.last,
+                                     u_egress.pipe_q[0].beat.last}),
+    .pipe_user                     ({u_egress.pipe_q[2].beat.user, u_egress.pipe_q[1].beat.user,
+                                     u_egress.pipe_q[0].beat.user}),
+    .out_count                     (u_egress.u_out.count_q),
+    .out_read                      (u_egress.u_out.read_pointer_q),
+    .out_write                     (u_egress.u_out.write_pointer_q),
+    .out_item                      (u_egress.u_out.storage_q),
+    .out_credit                    (u_egress.credit_q),
     .slot_memory                   ('{default: '0})
 );
 `endif

@@ -165,6 +165,21 @@ module dmsn_release_harness
       .report_tag                    (u_release.u_reorder.report_tag_q),
       .egress_head_valid             (u_release.u_egress.head_valid_q),
       .egress_ended                  (u_release.u_egress.ended_q),
+      .report_active                 (u_release.u_egress.report_active_q),
+      .head_user                     (u_release.u_egress.user_q),
+      .report_user                   (u_release.u_egress.report_user_q),
+      .pipe_valid                    (u_release.u_egress.pipe_valid_q),
+      .pipe_last                     ({u_release.u_egress.pipe_q[2].beat.last,
+                                       u_release.u_egress.pipe_q[1].beat.last,
+                                       u_release.u_egress.pipe_q[0].beat.last}),
+      .pipe_user                     ({u_release.u_egress.pipe_q[2].beat.user,
+                                       u_release.u_egress.pipe_q[1].beat.user,
+                                       u_release.u_egress.pipe_q[0].beat.user}),
+      .out_count                     (u_release.u_egress.u_out.count_q),
+      .out_read                      (u_release.u_egress.u_out.read_pointer_q),
+      .out_write                     (u_release.u_egress.u_out.write_pointer_q),
+      .out_item                      (u_release.u_egress.u_out.storage_q),
+      .out_credit                    (u_release.u_egress.credit_q),
       .slot_memory                   (u_release.u_reorder.u_slot_ram.g_flops.memory)
   );
 
@@ -373,6 +388,22 @@ module dmsn_release_harness
       if (issue && issue_last) begin
         assume (open_q != '0);
       end
+    end
+  end
+
+  // Every live packet is still in the start delay, waiting for capture,
+  // captured and unsent, or freed in the last cycle
+  logic [TAG_BITS:0] live_parts;
+
+  assign live_parts = (TAG_BITS + 1)'(u_release.u_egress.start_delay_q[0])
+                    + (TAG_BITS + 1)'(u_release.u_egress.start_delay_q[1])
+                    + (TAG_BITS + 1)'(u_release.u_egress.start_delay_q[2])
+                    + u_release.u_egress.pending_q + u_formal.unsent_q
+                    + (TAG_BITS + 1)'(release_ingress_tag_free);
+
+  always_comb begin
+    if (rst_n) begin
+      release_invariant_live : assert (live_q == live_parts);
     end
   end
 
