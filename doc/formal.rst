@@ -15,12 +15,11 @@ term. Under ``FORMAL`` the terms are checked with immediate assertions.
 Otherwise the same terms are checked with concurrent assertions, and the
 checker is bound into the unit for simulation.
 
-The slot, ownership, match and report properties of both units are proved
-for every depth by k-induction. Induction closes because strengthening
+Every safety property of both units is proved for every depth, 13 of them
+by k-induction and two by ``pdr``. Induction closes because strengthening
 invariants, which are properties in their own right, tie the ghost state to
-the unit's queues, pipelines, entry states and report slots. Two release
-properties are proved by ``pdr``. The order of the output beats and the
-progress properties are bounded.
+the unit's queues, pipelines, entry states, report slots and output queue.
+The progress properties are bounded.
 
 Files
 =====
@@ -229,6 +228,16 @@ Invariant                        Statement
                                  valid, is the packet whose report is handed next, and
                                  the packet table pointer is the next packet to capture,
                                  or the head while its end is still to be taken.
+``release_invariant_beats``      The beats in the output queue and the read pipe, oldest
+                                 first, carry the sequence fields of the packets from the
+                                 oldest unsent one on, and each packet's beats end with
+                                 its last report beat. No payload beat follows a report
+                                 beat of the same packet, and only report beats have
+                                 tlast. Beats after the newest last beat belong to the
+                                 packet in report or to the head, whose kept user fields
+                                 match the sequence table. The packets captured and not
+                                 yet sent are at most 16, and the output credits plus
+                                 the beats in the pipe and the queue are 8.
 ``release_invariant_occupancy``  The slots from the retire pointer up to the collector's
                                  next slot are issued or written, never both, and their
                                  number is the credits taken. Other slots are neither
@@ -241,6 +250,9 @@ Invariant                        Statement
                                  from the packets already closed, and the collector's
                                  next tag follows the newest slot. A written slot holds
                                  the last flag and tag it was issued with (harness).
+``release_invariant_live``       Every live packet is in the start delay, waits for
+                                 capture, is captured and unsent, or was freed in the
+                                 last cycle (harness).
 ================================ ========================================================
 
 Properties
@@ -292,8 +304,10 @@ Release
 
 The release invariants are proved in the ``slots`` task, except those of the
 report slots, tags and tag chain, which are proved in ``reports`` with the
-others taken as assumptions. The table gives the release properties. Both
-progress properties are checked in one task.
+slot invariants taken as assumptions, and those of the beats and live
+packets, which are proved in ``beats`` with all the others taken as
+assumptions. The table gives the release properties. Both progress
+properties are checked in one task.
 
 =========================== ============================================== ============ =============
 Property                    Statement                                      Kind         Task
@@ -318,7 +332,7 @@ Property                    Statement                                      Kind 
                             written
 ``release_capture_order``   Egress takes packets from the packet table in  pdr          capture_order
                             tag order
-``release_beat_order``      Every output beat carries the sequence field   bounded, 19  beat_order
+``release_beat_order``      Every output beat carries the sequence field   induction    beats
                             of the oldest unsent packet, payload never
                             follows a report beat, and tlast is set only
                             on report beats
@@ -431,23 +445,16 @@ the proofs.
 Limits
 ======
 
-``release_beat_order`` stays bounded at 19 cycles. Neither plain induction
-nor ``pdr`` closed on it within the run-time limit, and no invariant yet
-ties the beats in the read pipe and the output queue, and the packets still
-live in the ingress, to the ghost sequence table. The depth does not cover
-the longest life of a slot or of a packet. In the safety harness the tracker
-may hold a slot's write, and the output may stall, for any number of cycles,
-so no finite depth covers that life. At the layout size a slot issued in
-cycle 1 is written no earlier than cycle 2 and retires no earlier than cycle
-4, and its credit returns in cycle 5. The 17th slot, the first to reuse a
-reorder slot, is therefore issued no earlier than cycle 17, so the run
-reaches a reused slot only in its last cycles, and never a reused packet tag.
-
 The progress properties stay bounded by design. Their depth of 24 cycles
-covers the life of slots accepted in the first few cycles after reset with
-the neighbour timing of the progress harnesses. It does not cover a slot
-accepted while all 8 tracker entries and all 16 reorder slots are in use, so
-the bounds are not worst-case latencies.
+does not cover the longest life of a slot or of an entry. It covers the life
+of slots accepted in the first few cycles after reset with the neighbour
+timing of the progress harnesses, but not a slot accepted while all 8
+tracker entries and all 16 reorder slots are in use. At the layout size a
+slot issued in cycle 1 is written no earlier than cycle 2 and retires no
+earlier than cycle 4, and its credit returns in cycle 5, so the 17th slot,
+the first to reuse a reorder slot, is issued no earlier than cycle 17 and
+the release run reaches a reused slot only in its last cycles. The bounds
+are therefore not worst-case latencies.
 
 The invariants read the context RAM, the slot RAM, the queues and the
 pipelines by hierarchical name, and the copies of the queue and slot layouts

@@ -26,12 +26,12 @@ Latency margin                                  The all-hit latency figure is 47
                                                 one more pipeline stage on the candidate path
                                                 would miss the target (``make test-top_figures``,
                                                 ``make test-top_figures_large``)
-Formal depth                                    The release beat order is bounded at 19
-                                                cycles from reset, which reaches a reused
-                                                reorder slot only in its last cycles, and the
-                                                three progress properties at 24 cycles. The
-                                                other 14 properties are proved for every
-                                                depth (``make formal``)
+Formal depth                                    The three progress properties are bounded at
+                                                24 cycles from reset, which reaches a reused
+                                                reorder slot only in its last cycles, so their
+                                                bounds are not worst-case latencies. The 15
+                                                safety properties are proved for every depth
+                                                (``make formal``)
 Coverage start state                            Verilator starts every variable at zero in the
                                                 coverage run, while the simulator starts from a
                                                 random state (``make coverage``)

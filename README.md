@@ -95,7 +95,7 @@ latest run on this repository. Targets are those of the requirements.
 | Engine cycles per ADD | <= 32 | 20 max, 14.6 mean | `make test-add_cost` |
 | Line and branch coverage | >= 90% | 99.6% / 99.2% | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
-| Tracker and release properties | proved | 14 of 18 proved (12 by induction, 2 by pdr); beat order bounded at 19 cycles and 3 progress properties at 24 | `make formal` |
+| Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
 
 Synthesis with timing, place and route, and equivalence of the routed
