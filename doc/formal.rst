@@ -382,24 +382,25 @@ counterexample or ends undecided fails. The work folders, logs and any
 counterexample trace (``engine_0/trace.vcd``, or ``trace_induct.vcd`` for a
 failed induction step) are left in ``build/formal``. The table gives the
 times of one run of ``make formal JOBS=3`` on an 8-core machine shared with
-other jobs. The whole target took 284 s of wall time. The longest task, the
-tracker's cover run, sets the wall time at ``JOBS=8``.
+other jobs (load average near 11). The whole target took 364 s of wall time.
+With ``JOBS=8`` every task runs at once, so the longest task, the tracker's
+cover run, sets the wall time. No run with ``JOBS=8`` was made.
 
 ========================= ============ ====== ========
 Task                      Kind         Result Time (s)
 ========================= ============ ====== ========
-``tracker_ownership``     induction    pass         56
-``tracker_lookups``       induction    pass         83
-``tracker_matches``       induction    pass         68
-``tracker_progress``      bmc, 24      pass         11
-``tracker_reach``         cover, 16    pass        205
-``release_slots``         induction    pass         18
-``release_reports``       induction    pass         15
-``release_report_slot``   pdr          pass         20
-``release_capture_order`` pdr          pass         10
-``release_beat_order``    bmc, 19      pass         13
-``release_progress``      bmc, 24      pass         24
-``release_reach``         cover, 20    pass        119
+``tracker_ownership``     induction    pass         71
+``tracker_lookups``       induction    pass        113
+``tracker_matches``       induction    pass         84
+``tracker_progress``      bmc, 24      pass         18
+``tracker_reach``         cover, 16    pass        262
+``release_slots``         induction    pass         34
+``release_reports``       induction    pass         26
+``release_beats``         induction    pass         93
+``release_report_slot``   pdr          pass         28
+``release_capture_order`` pdr          pass         19
+``release_progress``      bmc, 24      pass         41
+``release_reach``         cover, 20    pass        121
 ========================= ============ ====== ========
 
 Simulation
