@@ -207,11 +207,11 @@ module dmsn_tracker_harness
   // the reorder write register. Every entry's state agrees with the ghost
   // owner, and its outstanding count is the lookups still queued plus those
   // owed by the cache.
-  localparam logic [1:0] ENTRY_FREE = 2'd0;
+  localparam logic [1:0] ENTRY_FREE   = 2'd0;
   localparam logic [1:0] ENTRY_ACTIVE = 2'd1;
-  localparam logic [1:0] ENTRY_DONE = 2'd2;
-  localparam logic [1:0] ENTRY_DRAIN = 2'd3;
-  localparam int COUNT_BITS = 6;
+  localparam logic [1:0] ENTRY_DONE   = 2'd2;
+  localparam logic [1:0] ENTRY_DRAIN  = 2'd3;
+  localparam int         COUNT_BITS   = 6;
 
   // Copies of the tracker's queue layouts
   typedef struct packed {
@@ -225,8 +225,8 @@ module dmsn_tracker_harness
     tag_t                   tag;
     pos_t                   end_pos;
     class_t                 class_index;
-    logic    [  SLOTS-1:0]  mask;
-    record_t [  SLOTS-1:0]  record;
+    logic    [SLOTS-1:0]    mask;
+    record_t [SLOTS-1:0]    record;
   } issue_copy_t;
 
   typedef logic [COUNT_BITS-1:0] count_t;
