@@ -264,9 +264,9 @@ which is one induction step, because the clocked assertions of the checkers
 sample the cycle before the clock edge. A property marked "pdr" is proved for
 every depth by abc ``pdr`` without added invariants. A property marked
 "bounded" holds in every trace of the stated number of cycles from reset (abc
-``bmc3`` for safety and the tracker's progress, Bitwuzla through ``smtbmc``
-for release progress), and nothing is claimed beyond it. The times are the
-wall-clock times of the tasks in ``make formal JOBS=3`` (section Running).
+``bmc3`` for the tracker, Bitwuzla through ``smtbmc`` for release), and
+nothing is claimed beyond it. The run times of the tasks are given in
+section Running.
 
 Tracker
 -------
@@ -347,9 +347,9 @@ Reachability
 
 A cover task per unit shows that the runs reach the behaviour they check. The
 table gives the cover statements, which sit in the harnesses. The cover tasks
-take the harness invariants as assumptions, so the covers also show that the
-invariants assumed by the tracker's ``lookups`` and ``matches`` tasks leave
-that behaviour reachable.
+take the invariants as assumptions, so the covers also show that the
+invariants assumed by the ``lookups``, ``matches``, ``reports`` and ``beats``
+tasks leave that behaviour reachable.
 
 =============================== ========================================== =========
 Cover                           Event                                      Unit
@@ -458,8 +458,8 @@ the release run reaches a reused slot only in its last cycles. The bounds
 are therefore not worst-case latencies.
 
 The invariants read the context RAM, the slot RAM, the queues and the
-pipelines by hierarchical name, and the copies of the queue and slot layouts
-in the harnesses and the release checker must follow any change to those
-structures. A change to the RTL that breaks such a name stops the
+pipelines by hierarchical name, and the copies of the queue, slot and beat
+layouts in the harnesses and the release checker must follow any change to
+those structures. A change to the RTL that breaks such a name stops the
 elaboration of the proof, which fails the run, while a change to a layout
-that keeps the width is found only as a failed induction.
+that keeps its width shows only as a failed proof.
