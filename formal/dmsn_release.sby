@@ -3,37 +3,27 @@
 # ============================================================================
 
 [tasks]
-write_once bounded
-retire_order bounded
-report_order bounded
-report_slot proved
-drain_owned bounded
-free_once bounded
-capture_order proved
-report_packet bounded
-beat_order bounded
-progress
+slots induction
+reports induction
+beats induction
+report_slot proved single
+capture_order proved single
+progress single
 reach
 
 [options]
 timeout 600
+induction: mode prove
+induction: depth 2
 proved: mode prove
-bounded: mode bmc
-write_once: depth 20
-retire_order: depth 18
-report_order: depth 15
-drain_owned: depth 17
-free_once: depth 18
-report_packet: depth 16
-beat_order: depth 19
 progress: mode bmc
 progress: depth 24
 reach: mode cover
 reach: depth 20
 
 [engines]
+induction: smtbmc bitwuzla
 proved: abc pdr
-bounded: abc bmc3
 progress: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
@@ -42,18 +32,23 @@ reach: smtbmc bitwuzla
 progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --top dmsn_release_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_reorder.sv dmsn_egress.sv dmsn_release.sv dmsn_release_formal.sv dmsn_release_harness.sv
 prep -top dmsn_release_harness -flatten
 
-# One property per task
-write_once: delete c:u_formal.release_* c:u_formal.release_write_once %d
-retire_order: delete c:u_formal.release_* c:u_formal.release_retire_order %d
-report_order: delete c:u_formal.release_* c:u_formal.release_report_order %d
+# Slot properties with the invariants that close their induction. The
+# report and beat tasks take the invariants proved before them as
+# assumptions and add their own. The other tasks check one property each.
+slots: delete c:u_formal.release_report_* c:u_formal.release_capture_order c:u_formal.release_beat_order
+slots: delete c:u_formal.release_invariant_reports c:u_formal.release_invariant_tags c:release_invariant_chain
+slots: delete c:u_formal.release_invariant_beats c:release_invariant_live
+reports: delete c:u_formal.release_* c:u_formal.release_report_order c:u_formal.release_report_packet c:u_formal.release_invariant_* %u %u %d
+reports: delete c:u_formal.release_invariant_beats c:release_invariant_live
+reports: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_* %u c:u_formal.release_invariant_reports c:u_formal.release_invariant_tags c:release_invariant_chain %u %u %d
+beats: delete c:u_formal.release_* c:u_formal.release_beat_order c:u_formal.release_invariant_* %u %d
+beats: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_* %u c:u_formal.release_invariant_beats c:release_invariant_live %u %d
+single: delete c:release_invariant_*
 report_slot: delete c:u_formal.release_* c:u_formal.release_report_slot %d
-drain_owned: delete c:u_formal.release_* c:u_formal.release_drain_owned %d
-free_once: delete c:u_formal.release_* c:u_formal.release_free_once %d
 capture_order: delete c:u_formal.release_* c:u_formal.release_capture_order %d
-report_packet: delete c:u_formal.release_* c:u_formal.release_report_packet %d
-beat_order: delete c:u_formal.release_* c:u_formal.release_beat_order %d
 progress: delete c:u_formal.release_* c:u_formal.release_*_progress %d
 ~reach: chformal -cover -remove
+reach: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_*
 reach: chformal -assert -remove
 opt_clean
 

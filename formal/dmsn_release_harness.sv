@@ -101,8 +101,9 @@ module dmsn_release_harness
   );
 
   dmsn_release_formal #(
-      .RETIRE_BOUND(RETIRE_BOUND),
-      .REPORT_BOUND(REPORT_BOUND)
+      .RETIRE_BOUND  (RETIRE_BOUND),
+      .REPORT_BOUND  (REPORT_BOUND),
+      .CHECK_SLOT_RAM(1)
   ) u_formal (
       .clk                           (clk),
       .rst_n                         (rst_n),
@@ -131,7 +132,55 @@ module dmsn_release_harness
       .capture_tag                   (u_release.u_egress.info_tag_q),
       .capture_user                  (history_release_info.info.user),
       .report_setup                  (u_release.u_egress.report_setup),
-      .head_tag                      (u_release.u_egress.head_tag_q)
+      .head_tag                      (u_release.u_egress.head_tag_q),
+      .slot_valid                    (u_release.u_reorder.slot_valid_q),
+      .fetch_slot                    (u_release.u_reorder.fetch_slot_q),
+      .fetch_pending                 (u_release.u_reorder.fetch_s1_q),
+      .fetch_pending_slot            (u_release.u_reorder.fetch_slot_s1_q),
+      .fetch_data                    (u_release.u_reorder.read_data),
+      .prefetch_count                (u_release.u_reorder.prefetch_count),
+      .prefetch_read                 (u_release.u_reorder.u_prefetch.read_pointer_q),
+      .prefetch_write                (u_release.u_reorder.u_prefetch.write_pointer_q),
+      .prefetch_item                 (u_release.u_reorder.u_prefetch.storage_q),
+      .head_valid                    (u_release.u_reorder.head_valid),
+      .head_pair                     (u_release.u_reorder.pair_q),
+      .op_valid                      (u_release.u_reorder.op_valid_q),
+      .op_free                       ({u_release.u_reorder.op_q[1].free,
+                                       u_release.u_reorder.op_q[0].free}),
+      .op_entry                      ({u_release.u_reorder.op_q[1].entry,
+                                       u_release.u_reorder.op_q[0].entry}),
+      .op_count                      ({u_release.u_reorder.op_q[1].count,
+                                       u_release.u_reorder.op_q[0].count}),
+      .op_more                       ({u_release.u_reorder.op_q[1].more,
+                                       u_release.u_reorder.op_q[0].more}),
+      .op_close                      ({u_release.u_reorder.op_q[1].close,
+                                       u_release.u_reorder.op_q[0].close}),
+      .op_tag                        ({u_release.u_reorder.op_q[1].tag,
+                                       u_release.u_reorder.op_q[0].tag}),
+      .report_closed                 (u_release.u_reorder.report_closed_q),
+      .retire_report                 (u_release.u_reorder.retire_report_q),
+      .egress_report                 (u_release.u_reorder.egress_report_q),
+      .report_count                  (u_release.u_reorder.report_count_q),
+      .report_overflow               (u_release.u_reorder.report_overflow_q),
+      .report_tag                    (u_release.u_reorder.report_tag_q),
+      .egress_head_valid             (u_release.u_egress.head_valid_q),
+      .egress_ended                  (u_release.u_egress.ended_q),
+      .report_active                 (u_release.u_egress.report_active_q),
+      .head_user                     (u_release.u_egress.user_q),
+      .report_user                   (u_release.u_egress.report_user_q),
+      .pipe_valid                    (u_release.u_egress.pipe_valid_q),
+      .pipe_last                     ({u_release.u_egress.pipe_q[2].beat.last,
+                                       u_release.u_egress.pipe_q[1].beat.last,
+                                       u_release.u_egress.pipe_q[0].beat.last}),
+      .pipe_user                     ({u_release.u_egress.pipe_q[2].beat.user,
+                                       u_release.u_egress.pipe_q[1].beat.user,
+                                       u_release.u_egress.pipe_q[0].beat.user}),
+      .out_count                     (u_release.u_egress.u_out.count_q),
+      .out_read                      (u_release.u_egress.u_out.read_pointer_q),
+      .out_write                     (u_release.u_egress.u_out.write_pointer_q),
+      .out_item                      (u_release.u_egress.u_out.storage_q),
+      .out_credit                    (u_release.u_egress.credit_q),
+      .slot_memory                   (u_release.u_reorder.u_slot_ram.g_flops.memory)
   );
 
   // ==========================================================================
@@ -225,6 +274,85 @@ module dmsn_release_harness
   end
 
   // ==========================================================================
+  // Invariants of the harness
+  // ==========================================================================
+
+  // The slots from the retire pointer up to the issue pointer are issued or
+  // written, never both, and their number is the credits taken. Each held
+  // entry belongs to one written slot or is owed its free.
+  localparam int OCCUPIED_BITS = REORDER_BITS + 1;
+
+  logic [    OCCUPIED_BITS-1:0] occupied;
+  logic [  REORDER_ENTRIES-1:0] occupancy_ok;
+  logic [  TRACKER_ENTRIES-1:0] held_ok;
+  logic                         credits_ok;
+
+  assign occupied = OCCUPIED_BITS'(REORDER_ENTRIES) - OCCUPIED_BITS'(credits_q)
+                  - OCCUPIED_BITS'(release_collector_free);
+  assign credits_ok = ({1'b0, credits_q} + (OCCUPIED_BITS + 1)'(release_collector_free)
+                       <= (OCCUPIED_BITS + 1)'(REORDER_ENTRIES))
+                   && (issue_slot_q == u_formal.retire_q + slot_index_t'(occupied));
+
+  for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_occupancy
+    slot_index_t distance;
+    assign distance = slot_index_t'(slot) - u_formal.retire_q;
+    assign occupancy_ok[slot] = !(issued_q[slot] && u_formal.written_q[slot])
+        && ((issued_q[slot] || u_formal.written_q[slot])
+            == (OCCUPIED_BITS'(distance) < occupied));
+  end
+
+  for (genvar e = 0; e < TRACKER_ENTRIES; e++) begin : g_held
+    localparam entry_t ENTRY = entry_t'(e);
+    logic [OCCUPIED_BITS-1:0] claims;
+    always_comb begin
+      claims = OCCUPIED_BITS'(u_formal.owed_q[e]);
+      for (int slot = 0; slot < REORDER_ENTRIES; slot++) begin
+        if (u_formal.written_q[slot] && (u_formal.slot_count_q[slot] > match_count_t'(2))
+            && (u_formal.slot_entry_q[slot] == ENTRY)) begin
+          claims = claims + 1'b1;
+        end
+      end
+    end
+    assign held_ok[e] = (claims == OCCUPIED_BITS'(held_q[e]));
+  end
+
+  // Packet tags step at every slot with last set, counted from the packets
+  // whose last slot has retired. A written slot holds the fields it was
+  // issued with.
+  logic [REORDER_ENTRIES-1:0] chain_ok;
+  tag_t                       closed;
+  slot_index_t                newest;
+  logic                       next_ok;
+
+  assign closed = u_formal.handed_q + tag_t'(u_formal.expect_count_q);
+  assign newest = u_formal.retire_q + slot_index_t'(occupied) - 1'b1;
+  assign next_ok = (occupied == '0) ? (packet_tag_q == closed)
+                 : (packet_tag_q == slot_tag_q[newest] + tag_t'(slot_last_q[newest]));
+
+  for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_chain
+    localparam slot_index_t SLOT = slot_index_t'(slot);
+    slot_index_t distance;
+
+    assign distance = SLOT - u_formal.retire_q;
+
+    assign chain_ok[slot] = !(OCCUPIED_BITS'(distance) < occupied)
+        || (((distance != '0) || (slot_tag_q[slot] == closed))
+            && (!(OCCUPIED_BITS'(distance) + 1'b1 < occupied)
+                || (slot_tag_q[SLOT+1'b1] == slot_tag_q[slot] + tag_t'(slot_last_q[slot])))
+            && (!u_formal.written_q[slot]
+                || ((u_formal.slot_tag_q[slot] == slot_tag_q[slot])
+                    && (u_formal.slot_last_q[slot] == slot_last_q[slot]))));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      release_invariant_chain : assert ((&chain_ok) && next_ok);
+      release_invariant_occupancy : assert ((&occupancy_ok) && credits_ok);
+      release_invariant_held : assert (&held_ok);
+    end
+  end
+
+  // ==========================================================================
   // Ingress and history
   // ==========================================================================
 
@@ -260,6 +388,22 @@ module dmsn_release_harness
       if (issue && issue_last) begin
         assume (open_q != '0);
       end
+    end
+  end
+
+  // Every live packet is still in the start delay, waiting for capture,
+  // captured and unsent, or freed in the last cycle
+  logic [TAG_BITS:0] live_parts;
+
+  assign live_parts = (TAG_BITS + 1)'(u_release.u_egress.start_delay_q[0])
+                    + (TAG_BITS + 1)'(u_release.u_egress.start_delay_q[1])
+                    + (TAG_BITS + 1)'(u_release.u_egress.start_delay_q[2])
+                    + u_release.u_egress.pending_q + u_formal.unsent_q
+                    + (TAG_BITS + 1)'(release_ingress_tag_free);
+
+  always_comb begin
+    if (rst_n) begin
+      release_invariant_live : assert (live_q == live_parts);
     end
   end
 

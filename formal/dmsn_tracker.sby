@@ -3,31 +3,24 @@
 # ============================================================================
 
 [tasks]
-write_once bounded
-write_fields bounded
-entry_write bounded
-allocate_free bounded
-update_owned bounded
-lookup_owned bounded
+ownership induction
+lookups induction
+matches induction
 progress
 reach
 
 [options]
 timeout 600
-bounded: mode bmc
-write_once: depth 17
-write_fields: depth 18
-entry_write: depth 14
-allocate_free: depth 16
-update_owned: depth 15
-lookup_owned: depth 14
+induction: mode prove
+induction: depth 2
 progress: mode bmc
 progress: depth 24
 reach: mode cover
 reach: depth 16
 
 [engines]
-~reach: abc bmc3
+induction: smtbmc bitwuzla
+progress: abc bmc3
 reach: smtbmc bitwuzla
 
 [script]
@@ -40,15 +33,20 @@ cutpoint w:u_tracker.init_row_q
 cutpoint w:u_tracker.u_bucket_table.g_flops.read_data_q
 cutpoint w:u_tracker.u_entries.g_bank[*].u_store.g_flops.read_data_q
 
-# One property per task
-write_once: delete c:u_formal.tracker_* c:u_formal.tracker_write_once %d
-write_fields: delete c:u_formal.tracker_* c:u_formal.tracker_write_fields %d
-entry_write: delete c:u_formal.tracker_* c:u_formal.tracker_entry_write %d
-allocate_free: delete c:u_formal.tracker_* c:u_formal.tracker_allocate_free %d
-update_owned: delete c:u_formal.tracker_* c:u_formal.tracker_update_owned %d
-lookup_owned: delete c:u_formal.tracker_* c:u_formal.tracker_lookup_owned %d
+# Slot and ownership properties with the invariants that close their
+# induction. The lookup and match properties take the invariants proved in
+# the tasks before them as assumptions.
+ownership: delete c:u_formal.tracker_entry_write c:u_formal.tracker_lookup_owned
+ownership: delete c:tracker_invariant_lookups c:tracker_invariant_matches
+lookups: delete c:u_formal.tracker_* c:u_formal.tracker_lookup_owned %d
+lookups: delete c:tracker_invariant_matches
+lookups: chformal -assert2assume c:tracker_invariant_* c:tracker_invariant_lookups %d
+matches: delete c:u_formal.tracker_* c:u_formal.tracker_entry_write %d
+matches: chformal -assert2assume c:tracker_invariant_* c:tracker_invariant_matches %d
 progress: delete c:u_formal.tracker_* c:u_formal.tracker_progress %d
+progress: delete c:tracker_invariant_*
 ~reach: chformal -cover -remove
+reach: chformal -assert2assume c:tracker_invariant_*
 reach: chformal -assert -remove
 opt_clean
 

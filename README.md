@@ -103,7 +103,7 @@ latest run on this repository. Targets are those of the requirements.
 | Engine cycles per ADD | <= 32 | 20 max, 14.6 mean | `make test-add_cost` |
 | Line and branch coverage | >= 90% | 99.6% / 99.2% | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
-| Tracker and release properties | proved | 2 proved, 15 bounded at 14 to 24 cycles | `make formal` |
+| Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
 | Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +18 / +38 ps | `make synth` |
 | Layout build laid out by unit: standard cells, macros, area with macros | none set | 367,571 cells, 44 macros, 60,378 um2 | `make pnr` |
