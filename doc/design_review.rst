@@ -65,7 +65,9 @@ DR-12  Output is in order, so a packet behind one   serious  The 48-cycle figure
        waiting on DRAM cannot leave within 48                record in the cache, the DRAM figure covers    latency_miss
        cycles                                                packets behind a miss
 DR-13  Filter RAM count ignored that two read       serious  2,376 macros of 64 x 64 in the large build     bloom_macros and
-       ports need two 1R1W macros                            and 648 in the small                           bloom_macros_large
+       ports need two 1R1W macros                            and 648 in the small                           bloom_macros_large, and
+                                                                                                            the macro count of
+                                                                                                            ``make synth``
 DR-14  The update order was stated twice (filter    minor    Filter bits are set only after the record      command checker assertion
        bits then record, and bits only after the             is linked                                      in the command unit test
        link)

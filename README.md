@@ -43,7 +43,8 @@ updates.
 - Reports in end-offset order, capped at 16 matches with an overflow flag,
   and a first-match mode.
 - A descriptor ring for add, delete, unlink, rebuild, insert and swap, with
-  64-bit generations, and 64-bit counters read as a snapshot.
+  64-bit generations and every descriptor field checked against the build,
+  and 64-bit counters read as a snapshot.
 
 ## Builds
 
