@@ -27,7 +27,8 @@ module dmsn_axi_read_checker
     input logic    [  AXI_ID_BITS-1:0] m_axi_rid,
     input logic                        m_axi_rlast,
     input logic                        m_axi_rvalid,
-    input logic                        m_axi_rready
+    input logic                        m_axi_rready,
+    input logic    [              1:0] m_axi_rresp
 );
 
   localparam int IDS = 1 << AXI_ID_BITS;
@@ -152,6 +153,20 @@ module dmsn_axi_read_checker
     r_take && count_q[m_axi_rid] != '0
     |-> m_axi_rlast == (beats_q[m_axi_rid] == length_q[m_axi_rid][head_q[m_axi_rid]]));
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  localparam logic [AXI_ID_BITS-1:0] RING_READ_ID = AXI_ID_BITS'(RING_ID);
+
+  fill_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_take && (m_axi_rresp != 2'b00) && (m_axi_rid != RING_READ_ID));
+
+  ring_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_take && (m_axi_rresp != 2'b00) && (m_axi_rid == RING_READ_ID));
+
 endmodule
 
 bind dmsn_axi_read dmsn_axi_read_checker u_axi_read_checker (
@@ -177,5 +192,6 @@ bind dmsn_axi_read dmsn_axi_read_checker u_axi_read_checker (
     .m_axi_rid        (m_axi_rid),
     .m_axi_rlast      (m_axi_rlast),
     .m_axi_rvalid     (m_axi_rvalid),
-    .m_axi_rready     (m_axi_rready)
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rresp      (m_axi_rresp)
 );

@@ -200,6 +200,35 @@ module dmsn_cache_checker
   lookups_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) flight_q == flight_held);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // A fill turns stale only when an invalidation names its record
+  logic [FILLS-1:0] stale_before_q;
+  logic [FILLS-1:0] turned_stale;
+
+  always_ff @(posedge clk) begin
+    stale_before_q <= fill_stale_q;
+  end
+
+  assign turned_stale = fill_valid_q & fill_stale_q & ~stale_before_q;
+
+  miss_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_miss[0] && !lane_alloc[0]);
+
+  invalidate_waited_line :
+  cover property (@(posedge clk) disable iff (!rst_n) (turned_stale & ~fill_returned_q) != '0);
+
+  invalidate_returned_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) (turned_stale & fill_returned_q) != '0);
+
+  fill_table_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_free_q == '0);
+
+  fill_error :
+  cover property (@(posedge clk) disable iff (!rst_n) (fill_valid_q & fill_error_q) != '0);
+
 endmodule
 
 bind dmsn_cache dmsn_cache_checker #(

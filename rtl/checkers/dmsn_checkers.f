@@ -13,3 +13,4 @@ dmsn_release_checker.sv
 dmsn_command_checker.sv
 dmsn_axi_read_checker.sv
 dmsn_regs_checker.sv
+dmsn_top_checker.sv

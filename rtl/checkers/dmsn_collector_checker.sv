@@ -160,6 +160,20 @@ module dmsn_collector_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     sent && collector_tracker_candidate.mark |-> collector_tracker_candidate.last);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  reorder_full :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_credit == '0);
+
+  tracker_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    collector_tracker_valid && !tracker_collector_ready);
+
+  end_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) emit && !hit_found);
+
 endmodule
 
 bind dmsn_collector dmsn_collector_checker u_collector_checker (

@@ -144,3 +144,120 @@ bind dmsn_command dmsn_command_checker u_command_checker (
     .outstanding_q                  (u_fetch.outstanding_q),
     .axi_command_valid              (axi_command_valid)
 );
+
+// ============================================================================
+// Cover points
+// ============================================================================
+
+// The cover points keep a module of their own beside the assertions, so that
+// either can gain ports without touching the other
+// verilator lint_off DECLFILENAME
+module dmsn_command_cover
+  import dmsn_pkg::*;
+  import dmsn_command_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic           [7:0] descriptor_opcode,
+    input logic           [7:0] descriptor_flags,
+    input logic                 descriptor_done,
+    input logic                 descriptor_failed,
+    input logic                 restart,
+    input engine_status_t       status
+);
+
+  logic done_add;
+  logic done_unlink;
+
+  assign done_add    = descriptor_done && (descriptor_opcode == 8'(OP_ADD));
+  assign done_unlink = descriptor_done && (descriptor_opcode == 8'(OP_UNLINK));
+
+  // Opcodes completed
+  done_nop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (descriptor_opcode == 8'(OP_NOP)));
+
+  done_add_home_row :
+  cover property (@(posedge clk) disable iff (!rst_n) done_add && !descriptor_flags[FLAG_NEW_ROW]);
+
+  done_add_new_row :
+  cover property (@(posedge clk) disable iff (!rst_n) done_add && descriptor_flags[FLAG_NEW_ROW]);
+
+  done_delete :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (descriptor_opcode == 8'(OP_DELETE)));
+
+  done_unlink_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_unlink && !descriptor_flags[FLAG_ROW_UNLINK]);
+
+  done_unlink_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_unlink && descriptor_flags[FLAG_ROW_UNLINK]);
+
+  done_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (descriptor_opcode == 8'(OP_REBUILD)));
+
+  done_insert :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (descriptor_opcode == 8'(OP_INSERT)));
+
+  done_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (descriptor_opcode == 8'(OP_SWAP)));
+
+  done_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && descriptor_flags[FLAG_COMMIT]);
+
+  // Failure codes, as STATUS.ERROR shows them the cycle after the failure
+  failed_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd1);
+
+  failed_head :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd2);
+
+  failed_generation :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd3);
+
+  failed_ring_read :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd4);
+
+  failed_full :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd5);
+
+  failed_not_found :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd6);
+
+  failed_class :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd7);
+
+  failed_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd8);
+
+  failed_flags :
+  cover property (@(posedge clk) disable iff (!rst_n) descriptor_failed ##1 4'(status.error) == 4'd9);
+
+  failed_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed ##1 4'(status.error) == 4'd10);
+
+  // Engine control
+  restart_after_failure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    restart && (status.state == ENGINE_STOPPED) && (4'(status.error) != 4'd0));
+
+endmodule
+// verilator lint_on DECLFILENAME
+
+bind dmsn_command dmsn_command_cover u_command_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .descriptor_opcode(descriptor_q.fields.opcode),
+    .descriptor_flags (descriptor_q.fields.flags),
+    .descriptor_done  (command_counts[COUNT_DESCRIPTORS_DONE] != '0),
+    .descriptor_failed(command_counts[COUNT_DESCRIPTORS_FAILED] != '0),
+    .restart          (regs_command_restart),
+    .status           (command_regs_status)
+);

@@ -58,6 +58,51 @@ module dmsn_compare_checker
       |-> ##LATENCY compare_tracker_result[lane].error);
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  localparam int START_BITS = POS_BITS + 2;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+
+  typedef logic signed [START_BITS-1:0] start_t;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_cover
+    record_lane_t lane_in;
+    start_t       start;
+    start_t       end_position;
+    start_t       length;
+    logic         start_earlier_beat;
+
+    assign lane_in = cache_compare_lane[lane];
+    assign end_position = start_t'({2'b00, lane_in.lookup.end_pos});
+    assign length = start_t'({8'h00, lane_in.data[18]});
+    assign start = end_position - length + start_t'(1);
+    assign start_earlier_beat = (start >>> BEAT_SHIFT) != (end_position >>> BEAT_SHIFT);
+
+    match_in_carried_bytes :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      lane_in.valid && !lane_in.error && (start < 0)
+      ##LATENCY compare_tracker_result[lane].match);
+
+    match_from_earlier_beat :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      lane_in.valid && !lane_in.error && (start >= 0) && start_earlier_beat
+      ##LATENCY compare_tracker_result[lane].match);
+
+    nocase_match :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      lane_in.valid && !lane_in.error && lane_in.data[20][0]
+      ##LATENCY compare_tracker_result[lane].match);
+
+    malformed_record :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      lane_in.valid && !lane_in.error ##LATENCY compare_tracker_result[lane].error);
+
+    read_error_record :
+    cover property (@(posedge clk) disable iff (!rst_n) lane_in.valid && lane_in.error);
+  end
+
 endmodule
 
 bind dmsn_compare dmsn_compare_checker u_compare_checker (

@@ -5,35 +5,38 @@
 module dmsn_ingress_checker
   import dmsn_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic  [                BEAT_BITS-1:0] s_axis_tdata,
-    input logic  [               BEAT_BYTES-1:0] s_axis_tkeep,
-    input logic                                  s_axis_tlast,
-    input logic  [            TUSER_IN_BITS-1:0] s_axis_tuser,
-    input logic                                  s_axis_tvalid,
-    input logic                                  s_axis_tready,
-    input logic                                  init_done,
-    input logic                                  in_packet_q,
-    input logic  [                  LINE_BITS:0] free_lines_q,
-    input logic  [$clog2(COLLECTOR_DEPTH+1)-1:0] credits_q,
-    input logic  [                   TAG_BITS:0] free_tags_q,
-    input logic  [                          7:0] debt_q,
-    input logic                                  ingress_window_valid,
-    input logic                                  ingress_window_last,
-    input logic  [          BEAT_COUNT_BITS-1:0] ingress_window_count,
-    input pos_t                                  ingress_window_offset,
-    input logic                                  ingress_history_tail_valid,
-    input line_t                                 ingress_history_tail_line,
-    input logic                                  ingress_history_write_valid,
-    input line_t                                 ingress_history_write_line,
-    input logic                                  ingress_history_start_valid,
-    input logic                                  ingress_history_end_valid,
-    input logic                                  context_open_s2,
-    input logic                                  context_commit_s3,
-    input logic                                  context_commit_s4,
-    input logic                                  release_ingress_lines_free_valid,
-    input logic  [                  LINE_BITS:0] release_ingress_lines_free_count
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic           [                BEAT_BITS-1:0] s_axis_tdata,
+    input logic           [               BEAT_BYTES-1:0] s_axis_tkeep,
+    input logic                                           s_axis_tlast,
+    input logic           [            TUSER_IN_BITS-1:0] s_axis_tuser,
+    input logic                                           s_axis_tvalid,
+    input logic                                           s_axis_tready,
+    input logic                                           init_done,
+    input logic                                           in_packet_q,
+    input logic           [                  LINE_BITS:0] free_lines_q,
+    input logic           [$clog2(COLLECTOR_DEPTH+1)-1:0] credits_q,
+    input logic           [                   TAG_BITS:0] free_tags_q,
+    input logic           [                          7:0] debt_q,
+    input logic                                           ingress_window_valid,
+    input logic                                           ingress_window_last,
+    input logic           [          BEAT_COUNT_BITS-1:0] ingress_window_count,
+    input pos_t                                           ingress_window_offset,
+    input logic                                           ingress_history_tail_valid,
+    input line_t                                          ingress_history_tail_line,
+    input logic                                           ingress_history_write_valid,
+    input line_t                                          ingress_history_write_line,
+    input logic                                           ingress_history_start_valid,
+    input logic                                           ingress_history_end_valid,
+    input logic                                           context_open_s2,
+    input logic                                           context_commit_s3,
+    input logic                                           context_commit_s4,
+    input logic                                           release_ingress_lines_free_valid,
+    input logic           [                  LINE_BITS:0] release_ingress_lines_free_count,
+    input logic                                           ingress_window_first,
+    input carry_t                                         ingress_window_carried,
+    input counter_steps_t                                 ingress_counts
 );
 
   localparam int PIPELINE_LATENCY = 4;
@@ -178,6 +181,78 @@ module dmsn_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     context_open_s2 && (HEADER_BEATS > 1) |-> !context_commit_s4);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  tuser_in_t user;
+  tuser_in_t first_user_q;
+
+  assign user = tuser_in_t'(s_axis_tuser);
+
+  always_ff @(posedge clk) begin
+    if (accept && !in_packet_q) begin
+      first_user_q <= user;
+    end
+  end
+
+  sequence_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) ingress_counts[COUNT_SEQUENCE_GAPS] != '0);
+
+  oversize_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) ingress_counts[COUNT_OVERSIZE] != '0);
+
+  carried_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_window_valid && ingress_window_first && (ingress_window_carried != '0));
+
+  carried_bytes_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_window_valid && ingress_window_first
+    && (ingress_window_carried == '1));
+
+  empty_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept && !in_packet_q && s_axis_tlast && !s_axis_tkeep[0]);
+
+  // Beat faults
+  fault_keep_before_last :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && !s_axis_tlast && !(&s_axis_tkeep));
+
+  fault_keep_hole :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept && s_axis_tlast && (((s_axis_tkeep + 1'b1) & s_axis_tkeep) != '0));
+
+  fault_sideband_changed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept && in_packet_q && (user.group_mask != first_user_q.group_mask
+                              || user.stream != first_user_q.stream
+                              || user.seq != first_user_q.seq
+                              || user.flow != first_user_q.flow));
+
+  fault_eos :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && (user.eos != s_axis_tlast));
+
+  fault_flow_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept && !in_packet_q && user.stream && (32'(user.flow) >= 32'(unsigned'(FLOWS))));
+
+  // Input held back
+  collector_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    init_done && s_axis_tvalid && (credits_q == '0));
+
+  tags_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    init_done && s_axis_tvalid && !in_packet_q && (free_tags_q == '0));
+
+  history_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    init_done && s_axis_tvalid && !in_packet_q && (free_lines_q < line_count_t'(2)));
+
+  rate_match_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && (debt_q != '0));
+
 endmodule
 
 bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
@@ -209,5 +284,8 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .context_commit_s3               (u_flow_context.commit_valid_s3),
     .context_commit_s4               (u_flow_context.commit_valid_s4),
     .release_ingress_lines_free_valid(release_ingress_lines_free_valid),
-    .release_ingress_lines_free_count(release_ingress_lines_free_count)
+    .release_ingress_lines_free_count(release_ingress_lines_free_count),
+    .ingress_window_first            (ingress_window_beat.meta.first),
+    .ingress_window_carried          (ingress_window_beat.meta.carried),
+    .ingress_counts                  (ingress_counts)
 );

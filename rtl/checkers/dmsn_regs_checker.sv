@@ -127,3 +127,65 @@ bind dmsn_regs dmsn_regs_checker u_regs_checker (
     .int_enable_q  (int_enable_q),
     .irq           (irq)
 );
+
+// ============================================================================
+// Cover points
+// ============================================================================
+
+// The cover points keep a module of their own beside the assertions, so that
+// either can gain ports without touching the other
+// verilator lint_off DECLFILENAME
+module dmsn_regs_cover
+  import dmsn_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input causes_t       causes_q,
+    input logic          irq,
+    input logic    [1:0] s_axil_bresp,
+    input logic          s_axil_bvalid,
+    input logic    [1:0] s_axil_rresp,
+    input logic          s_axil_rvalid
+);
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  cause_scan_error :
+  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_SCAN_ERROR]);
+
+  cause_descriptor_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_DESCRIPTOR_FAILED]);
+
+  cause_drain_reached :
+  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_DRAIN_REACHED]);
+
+  cause_protocol_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_PROTOCOL_FAULT]);
+
+  cause_dram_error :
+  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_DRAM_ERROR]);
+
+  irq_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) irq);
+
+  write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && (s_axil_bresp == RESP_SLVERR));
+
+  read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && (s_axil_rresp == RESP_SLVERR));
+
+endmodule
+// verilator lint_on DECLFILENAME
+
+bind dmsn_regs dmsn_regs_cover u_regs_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .causes_q     (causes_q),
+    .irq          (irq),
+    .s_axil_bresp (s_axil_bresp),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_rresp (s_axil_rresp),
+    .s_axil_rvalid(s_axil_rvalid)
+);

@@ -230,6 +230,53 @@ module dmsn_release_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tlast |-> sent_nonempty);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  localparam int HEADER_OVERFLOW = 8;
+  localparam int HEADER_GAP = 9;
+  localparam int HEADER_SCAN_ERROR = 10;
+  localparam int HEADER_OVERSIZE = 11;
+
+  logic       report_sent;
+  logic       header_beat;
+  logic       in_report_q;
+  logic [4:0] header_count;
+
+  assign report_sent  = m_axis_tvalid && m_axis_tready && m_axis_tuser[TUSER_OUT_BITS-1];
+  assign header_beat  = report_sent && !in_report_q;
+  assign header_count = m_axis_tdata[4:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_report_q <= 1'b0;
+    end else if (report_sent) begin
+      in_report_q <= !m_axis_tlast;
+    end
+  end
+
+  report_cap_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    header_beat && (header_count == 5'(unsigned'(REPORT_CAP))) && m_axis_tdata[HEADER_OVERFLOW]);
+
+  first_match_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    header_beat && (header_count == 5'd1) && m_axis_tdata[HEADER_OVERFLOW]);
+
+  report_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) header_beat && m_axis_tdata[HEADER_GAP]);
+
+  report_scan_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    header_beat && m_axis_tdata[HEADER_SCAN_ERROR]);
+
+  report_oversize :
+  cover property (@(posedge clk) disable iff (!rst_n) header_beat && m_axis_tdata[HEADER_OVERSIZE]);
+
+  output_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
 endmodule
 
 bind dmsn_release dmsn_release_checker u_release_checker (

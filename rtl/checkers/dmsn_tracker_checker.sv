@@ -45,7 +45,11 @@ module dmsn_tracker_checker
     input logic                                                 release_tracker_free_valid,
     input entry_t                                               release_tracker_free_entry,
     input logic                                                 immediate_push,
-    input logic                                                 immediate_room
+    input logic                                                 immediate_room,
+    input logic                                                 row_valid_s1,
+    input logic            [                    SLOTS-1:0]      agree_s1,
+    input bucket_row_t                                          table_read_data,
+    input logic                                                 chain_error
 );
 
   localparam logic [$clog2(
@@ -250,6 +254,46 @@ TRACKER_ENTRIES+1
     ) |-> ##[0:ACTIVE_BOUND] (state_q[e] != ACTIVE));
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic [TRACKER_ENTRIES-1:0] entry_busy;
+  logic [          SLOTS-1:0] slot_nocase;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_ENTRIES; e++) begin
+      entry_busy[e] = (state_q[e] != FREE);
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_nocase[s] = table_read_data.slot[s].nocase;
+    end
+  end
+
+  tracker_full :
+  cover property (@(posedge clk) disable iff (!rst_n) collector_tracker_valid && (&entry_busy));
+
+  extension_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_push);
+
+  chain_limit_error :
+  cover property (@(posedge clk) disable iff (!rst_n) chain_error);
+
+  case_pair_fetched :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    row_valid_s1 && ((agree_s1 & slot_nocase) != '0) && ((agree_s1 & ~slot_nocase) != '0));
+
+  two_lane_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (tracker_cache_valid == 2'b11) && cache_tracker_ready);
+
+  match_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) release_tracker_drain_valid);
+
+  row_write_meets_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    command_tracker_valid && command_tracker_request.write && collector_tracker_valid);
+
 endmodule
 
 bind dmsn_tracker dmsn_tracker_checker u_tracker_checker (
@@ -290,6 +334,10 @@ bind dmsn_tracker dmsn_tracker_checker u_tracker_checker (
     .release_tracker_free_valid (release_tracker_free_valid),
     .release_tracker_free_entry (release_tracker_free_entry),
     .immediate_push             (u_entries.immediate_queue),
-    .immediate_room             (u_entries.immediate_room)
+    .immediate_room             (u_entries.immediate_room),
+    .row_valid_s1               (row_valid_s1),
+    .agree_s1                   (agree_s1),
+    .table_read_data            (table_read_data),
+    .chain_error                (row_valid_s2 && chain_error_s2 && !mark_s2)
 );
 
