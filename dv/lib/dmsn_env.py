@@ -8,7 +8,6 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from scapy.layers.inet import IP, TCP
@@ -17,6 +16,7 @@ from scapy.packet import Raw
 from dmsn_dram import DmsnDram
 from dmsn_model import Beat, Model, check_report, parse_report
 from dmsn_tables import BUILDS, DramImage, Table, add_descriptor
+from dmsn_tb import start_clock
 
 CLOCK_NS = 2.5
 INIT_CYCLES = 6000
@@ -144,7 +144,7 @@ class Env:
         self.saturate = False
 
         self.zero_inputs()
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        start_clock(dut.clk, dut.rst_n)
         self.dram = DmsnDram(dut, self.image, dut.clk, dut.rst_n, latency, seed + 2)
         # The register master has no reset input, so that a test can drive the
         # port by hand around a reset without the master clearing it.

@@ -6,13 +6,26 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 CLOCK_NS = 2.5
 
 
-def start_clock(clock):
-    cocotb.start_soon(Clock(clock, CLOCK_NS, unit="ns").start())
+def start_clock(clock, reset):
+    """Start the clock with the active-low reset asserted before its first edge."""
+    cocotb.start_soon(_power_on(clock, reset))
+
+
+async def _power_on(clock, reset):
+    # A random two-state start can leave the reset input low already, and the
+    # asynchronous resets then see no falling edge before the first clock
+    # edge, where the bound checkers sample. The reset is pulsed high and low
+    # within the first picoseconds, and the clock starts low after it.
+    await Timer(1, unit="ps")
+    reset.value = 1
+    await Timer(1, unit="ps")
+    reset.value = 0
+    Clock(clock, CLOCK_NS, unit="ns").start(start_high=False)
 
 
 async def reset(dut, cycles=5, reset_name="rst_n"):

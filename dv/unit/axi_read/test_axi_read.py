@@ -164,7 +164,7 @@ class Bench:
 
 
 async def setup(dut, seed_offset, base):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, 40000))
     bench = Bench(dut, rng(seed_offset), base)
     bench.init_inputs()

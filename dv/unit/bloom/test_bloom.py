@@ -87,7 +87,7 @@ def ram_handles(dut, build, filter_index, segment):
 @cocotb.test()
 async def random_sets_clears_probes(dut):
     build = build_of(dut.hash_bloom_window_valid)
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, INIT_LIMIT + CYCLES + 500))
     dut.hash_bloom_valid.value = 0
     dut.hash_bloom_beat.value = 0

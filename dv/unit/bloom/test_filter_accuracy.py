@@ -52,7 +52,7 @@ def short(value):
 @cocotb.test()
 async def false_positive_rate(dut):
     build = build_of(dut.window_hash_window_valid)
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, BEATS + 8000))
     dut.window_hash_valid.value = 0
     dut.window_hash_beat.value = 0

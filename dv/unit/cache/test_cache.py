@@ -13,7 +13,7 @@ INIT_LIMIT = 6000
 
 
 async def setup(dut, seed_offset=0, cycles=60000):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, cycles))
     bench = CacheBench(dut, rng(seed_offset))
     bench.init_inputs()

@@ -173,7 +173,7 @@ class Bench:
 
 
 async def start(dut, budget):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, budget))
     build = Build.from_dut(dut)
     bench = Bench(dut, build, rng())

@@ -67,7 +67,7 @@ class CommandBench:
 
     async def start(self, init_cycles=40):
         dut = self.dut
-        start_clock(dut.clk)
+        start_clock(dut.clk, dut.rst_n)
         dut.init_done.value = 0
         dut.engine_enable.value = 1
         dut.ring_base.value = self.ring_base

@@ -12,7 +12,7 @@ from dmsn_tb import reset, rng, start_clock, watchdog
 
 @cocotb.test()
 async def random_push_pop(dut):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, 5000))
     dut.push_valid.value = 0
     dut.pop_ready.value = 0

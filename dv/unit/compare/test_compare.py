@@ -224,7 +224,7 @@ class Bench:
 
 
 async def start(dut, packets, budget):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, budget))
     bench = Bench(dut, packets)
     bench.idle()

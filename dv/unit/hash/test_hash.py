@@ -17,7 +17,7 @@ BEATS = 3000
 async def random_windows(dut):
     build = build_of(dut.window_hash_window_valid)
     dut._log.info("build %s", build.name)
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, BEATS + 200))
     dut.window_hash_valid.value = 0
     dut.window_hash_beat.value = 0
@@ -81,7 +81,7 @@ IDLE_CYCLES = 8
 
 @cocotb.test()
 async def idle_after_reset(dut):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, RESET_ROUNDS * 60))
     random = rng(1)
     beat_width = len(dut.window_hash_beat)

@@ -173,7 +173,7 @@ def drive_writes(dut, build, action):
 
 
 async def run_history(dut, packets, read_chance, seed_offset=0):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, 400000))
     build = Build(len(dut.history_release_read_data) // 8)
     random = rng(seed_offset)

@@ -83,7 +83,7 @@ class IngressEnv:
     async def start(self):
         """Reset, check tready stays low, and wait for the initialization sweep."""
         dut = self.dut
-        start_clock(dut.clk)
+        start_clock(dut.clk, dut.rst_n)
         self.zero_inputs()
         dut.rst_n.value = 0
         for _ in range(5):

@@ -155,7 +155,7 @@ def drive_inputs(dut):
 
 
 async def start(dut):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     drive_inputs(dut)
     await reset(dut)
     return RegsBench(dut)
@@ -401,7 +401,7 @@ async def unmapped_slverr(dut):
 @cocotb.test()
 async def first_cycle_after_reset(dut):
     cocotb.start_soon(watchdog(dut.clk, 20000))
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     drive_inputs(dut)
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
@@ -509,7 +509,7 @@ async def write_channels_apart(dut):
     """Data ahead of its address, and a second write held behind an unread response."""
     cocotb.start_soon(watchdog(dut.clk, 20000))
     # Driven by hand, the master's own drivers would hold the valids low
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     drive_inputs(dut)
     await reset(dut)
     await ClockCycles(dut.clk, 2)

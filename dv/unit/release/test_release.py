@@ -550,7 +550,7 @@ def assertion_failures():
 
 async def start_bench(dut, clock=True):
     if clock:
-        start_clock(dut.clk)
+        start_clock(dut.clk, dut.rst_n)
     dut.rst_n.value = 0
     dut.m_axis_tready.value = 0
     dut.tracker_release_valid.value = 0

@@ -448,7 +448,7 @@ class Bench:
 
 
 async def start(dut, random, limit=4, budget=200000):
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, budget))
     bench = Bench(dut, random, limit)
     bench.idle()

@@ -115,7 +115,7 @@ def beats(build, random):
 async def random_beats(dut):
     build = BUILDS[len(dut.window_hash_window_valid)]
     dut._log.info("build %s", build.name)
-    start_clock(dut.clk)
+    start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, BEATS * 2 + 200))
     dut.ingress_window_valid.value = 0
     dut.ingress_window_beat.value = 0
