@@ -62,7 +62,7 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # ----------------------------------------------------------------------------
-# Line and branch coverage of every registered test on Verilator
+# Line, branch and cover-point coverage of every registered test on Verilator
 # ----------------------------------------------------------------------------
 .PHONY: coverage
 coverage:

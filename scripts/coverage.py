@@ -1,17 +1,14 @@
 #!/usr/bin/env python3
 # ============================================================================
-# coverage.py : line and branch coverage of the RTL on Verilator
+# coverage.py : line, branch and cover-point coverage on Verilator
 # ============================================================================
 """Run every registered cocotb test on Verilator and report RTL coverage.
 
 Each argument names one test as NAME:TOP:DIR:MODULE:FILES:SEED, the way
-dv/tests.mk registers it. The run fails when a test does not build or leaves
-no coverage data, when a test fails, or when the total line or branch figure
-is under the target.
+dv/tests.mk registers it. The figures are those of verilator_coverage.
 """
 
 import argparse
-import collections
 import concurrent.futures
 import dataclasses
 import fnmatch
@@ -26,25 +23,15 @@ import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 OUT = pathlib.Path("build/coverage")
-
 RTL_EXCLUDED = ("rtl/checkers/*", "rtl/dmsn_hash_pkg.sv")
-POINT_TYPES = ("line", "branch")
+CHECKERS = "rtl/checkers/*.sv"
 
 # Assertion failures must not stop the run, so the error limit is raised and
-# the errors are counted from the log after the test. Every variable starts at
-# zero. With random start values the reset input can start high, and the bound
-# checkers then fire at the clock edge of time zero, before the testbench
-# drives the reset.
-VERILATOR_ARGS = [
-    "--coverage-line",
-    "--assert",
-    "--timing",
-    "--timescale", "1ns/1ps",
-    "-Wno-fatal",
-    "-Wno-lint",
-    "-Wno-style",
-]
-RUN_ARGS = ["+verilator+rand+reset+0", "+verilator+error+limit+100000"]
+# the errors are counted from the log after the test. The model starts from
+# random values, seeded per test.
+VERILATOR_ARGS = ["--coverage-line", "--coverage-user", "--assert", "--timing",
+                  "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+error+limit+100000"]
 
 
 @dataclasses.dataclass
@@ -70,48 +57,33 @@ class Build:
     ok: bool = False
     detail: str = ""
     seconds: float = 0.0
-    sources: set = dataclasses.field(default_factory=set)
 
-
-# ============================================================================
-# Test registry and file lists
-# ============================================================================
 
 def parse_test(text):
     fields = text.split(":")
     if len(fields) != 6 or not all(fields[:5]):
         raise SystemExit(f"bad test description {text!r}")
-    name, top, test_dir, module, files, seed = fields
-    return Test(name, top, test_dir, module, files, int(seed or 1))
+    return Test(*fields[:5], int(fields[5] or 1))
 
 
-def expand_filelist(path, found=None):
+def sources(filelist, found=None):
     """Source files named by a Verilator file list, paths from the root."""
     found = set() if found is None else found
-    base = path.parent
-    for line in path.read_text().splitlines():
+    for line in filelist.read_text().splitlines():
         line = line.split("//", 1)[0].strip()
-        if not line or line.startswith("+"):
-            continue
         if line.startswith(("-F ", "-f ")):
-            expand_filelist(base / line[3:].strip(), found)
-        elif not line.startswith("-"):
-            found.add(os.path.relpath(os.path.normpath(base / line), ROOT))
+            sources(filelist.parent / line[3:].strip(), found)
+        elif line and not line.startswith(("-", "+")):
+            found.add(os.path.relpath(os.path.normpath(filelist.parent / line), ROOT))
     return found
 
 
-def rtl_files():
-    files = set()
-    for path in (ROOT / "rtl").rglob("*.sv"):
-        name = path.relative_to(ROOT).as_posix()
-        if not any(fnmatch.fnmatch(name, pattern) for pattern in RTL_EXCLUDED):
-            files.add(name)
-    return files
-
-
 def is_rtl(name):
-    return name.startswith("rtl/") and not any(
-        fnmatch.fnmatch(name, pattern) for pattern in RTL_EXCLUDED)
+    return name.startswith("rtl/") and not any(fnmatch.fnmatch(name, p) for p in RTL_EXCLUDED)
+
+
+def tool(command, **options):
+    return subprocess.run(command, check=True, capture_output=True, text=True, **options).stdout
 
 
 # ============================================================================
@@ -120,41 +92,29 @@ def is_rtl(name):
 
 def build_model(build, jobserver):
     start = time.monotonic()
-    build.folder.mkdir(parents=True, exist_ok=True)
-    log = build.folder / "build.log"
-    libs = run_text(["cocotb-config", "--lib-dir"])
-    share = pathlib.Path(run_text(["cocotb-config", "--share"]))
-    verilate = [
-        "verilator", "-cc", "--exe",
-        "-Mdir", str(build.folder / "obj"),
-        "--top-module", build.top,
-        "--vpi", "--public-flat-rw",
-        "--prefix", "Vtop",
-        "-o", build.top,
-        "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
-        *VERILATOR_ARGS,
-        str(share / "lib" / "verilator" / "verilator.cpp"),
-        "-F", build.files,
-    ]
-    # The model is compiled at -O1. At -Os the larger units took minutes per
-    # file to compile, and at -O0 the top-level tests ran over ten times slower.
-    compile_model = ["make", "-C", str(build.folder / "obj"), "-f", "Vtop.mk", "OPT_FAST=-O1"]
-    try:
-        build.sources = expand_filelist(ROOT / build.files)
-    except OSError as error:
-        build.detail = f"file list: {error}"
-        build.seconds = time.monotonic() - start
-        return build
+    obj = build.folder / "obj"
+    libs = tool(["cocotb-config", "--lib-dir"]).strip()
+    share = pathlib.Path(tool(["cocotb-config", "--share"]).strip())
+    verilate = ["verilator", "-cc", "--exe", "-Mdir", str(obj), "--top-module", build.top,
+                "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", build.top,
+                "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+                *VERILATOR_ARGS, str(share / "lib" / "verilator" / "verilator.cpp"),
+                "-F", build.files]
+    # At -Os the larger units took minutes per file to compile, and at -O0 the
+    # top-level tests ran over ten times slower
+    compile_model = ["make", "-C", str(obj), "-f", "Vtop.mk", "OPT_FAST=-O1"]
 
     # Objects are kept between runs, but only for the same options
+    build.folder.mkdir(parents=True, exist_ok=True)
     options = build.folder / "options.txt"
     recipe = "\n".join(" ".join(command) for command in (verilate, compile_model)) + "\n"
     if not options.exists() or options.read_text() != recipe:
-        shutil.rmtree(build.folder / "obj", ignore_errors=True)
+        shutil.rmtree(obj, ignore_errors=True)
         options.write_text(recipe)
-    # Every compile shares one pool of job slots, so the top-level builds take
-    # the whole machine once the small ones are done.
+
+    # All compiles share one pool of job slots
     env = dict(os.environ, MAKEFLAGS=f"-j --jobserver-auth={jobserver[0]},{jobserver[1]}")
+    log = build.folder / "build.log"
     with open(log, "w") as stream:
         for command in (verilate, compile_model):
             stream.write(" ".join(command) + "\n")
@@ -162,7 +122,9 @@ def build_model(build, jobserver):
             status = subprocess.run(command, cwd=ROOT, stdout=stream, stderr=subprocess.STDOUT,
                                     env=env, pass_fds=jobserver).returncode
             if status:
-                build.detail = first_error(log) or f"{command[0]} exited with {status}"
+                errors = [line for line in log.read_text(errors="replace").splitlines()
+                          if "%Error" in line or "error:" in line]
+                build.detail = errors[0].strip() if errors else f"{command[0]} exited {status}"
                 break
         else:
             build.ok = True
@@ -175,34 +137,26 @@ def run_test(test, build, timeout, known):
     folder = OUT / "run" / test.name
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    results = folder / "results.xml"
-    env = dict(os.environ)
-    env.update({
-        "PYGPI_PYTHON_BIN": run_text(["cocotb-config", "--python-bin"]),
-        "GPI_USERS": run_text(["cocotb-config", "--libpython"]) + ";"
-                     + run_text(["cocotb-config", "--pygpi-entry-point"]),
-        "COCOTB_TEST_MODULES": test.module,
-        "COCOTB_TOPLEVEL": test.top,
-        "COCOTB_RESULTS_FILE": str(ROOT / results),
-        "COCOTB_RANDOM_SEED": str(test.seed),
-        "COCOTB_TRUST_INERTIAL_WRITES": "1",
-        "TOPLEVEL_LANG": "verilog",
-        "PYTHONPATH": os.pathsep.join(filter(None, [
-            str(ROOT / test.test_dir), str(ROOT / "dv" / "lib"), env.get("PYTHONPATH")])),
-        "DMSN_ROOT": str(ROOT),
-    })
-    command = [str(ROOT / build.folder / "obj" / build.top),
-               f"+verilator+seed+{test.seed}", *RUN_ARGS]
+    env = dict(os.environ,
+               PYGPI_PYTHON_BIN=tool(["cocotb-config", "--python-bin"]).strip(),
+               GPI_USERS=tool(["cocotb-config", "--libpython"]).strip() + ";"
+               + tool(["cocotb-config", "--pygpi-entry-point"]).strip(),
+               COCOTB_TEST_MODULES=test.module, COCOTB_TOPLEVEL=test.top,
+               COCOTB_RESULTS_FILE=str(ROOT / folder / "results.xml"),
+               COCOTB_RANDOM_SEED=str(test.seed), COCOTB_TRUST_INERTIAL_WRITES="1",
+               TOPLEVEL_LANG="verilog", DMSN_ROOT=str(ROOT),
+               PYTHONPATH=os.pathsep.join(filter(None, [
+                   str(ROOT / test.test_dir), str(ROOT / "dv" / "lib"),
+                   os.environ.get("PYTHONPATH")])))
+    command = [str(ROOT / build.folder / "obj" / build.top), f"+verilator+seed+{test.seed}",
+               *RUN_ARGS]
     with open(folder / "sim.log", "w") as stream:
         try:
             subprocess.run(command, cwd=folder, env=env, stdout=stream,
                            stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
-            test.result = "timeout"
-            test.detail = f"stopped after {timeout} s"
+            test.result, test.detail = "timeout", f"stopped after {timeout} s"
     test.seconds = time.monotonic() - start
-    if (folder / "coverage.dat").exists() and test.result != "timeout":
-        test.coverage = folder / "coverage.dat"
     if test.result != "timeout":
         judge(test, folder, known)
     return test
@@ -225,188 +179,115 @@ def judge(test, folder, known):
         name = f"{test.name}.assertions"
         (listed if name in known else failures).append(f"{len(errors)} errors: {errors[0]}")
     if not cases:
-        test.result = "no result"
-        test.detail = "no test case ran"
+        test.result, test.detail = "no result", "no test case ran"
     elif failures:
-        test.result = "fail"
-        test.detail = "; ".join(failures)
+        test.result, test.detail = "fail", "; ".join(failures)
+    elif not (folder / "coverage.dat").exists():
+        test.result, test.detail = "no data", "no coverage.dat written"
     else:
         test.result = "known issue" if listed else "pass"
         test.detail = "; ".join(listed)
-    if test.coverage is None and test.result in ("pass", "known issue"):
-        test.result = "no data"
-        test.detail = "no coverage.dat written"
-
-
-def first_error(log):
-    for line in log.read_text(errors="replace").splitlines():
-        if "%Error" in line or "error:" in line:
-            return line.strip()
-    return ""
-
-
-def run_text(command):
-    return subprocess.run(command, check=True, capture_output=True, text=True).stdout.strip()
+        test.coverage = folder / "coverage.dat"
 
 
 # ============================================================================
 # Coverage data
 # ============================================================================
 
-@dataclasses.dataclass
-class Exclusion:
-    file: str
-    pattern: str
-    reason: str
-    points: int = 0
-
-    def lines(self, text):
-        """Source lines covered, from a pattern or a 'first .. last' pair."""
-        first, _, last = self.pattern.partition(" .. ")
-        covered = set()
-        start = None
-        for number, line in enumerate(text, 1):
-            if start is None and re.search(first, line):
-                start = number
-            if start is not None:
-                covered.add(number)
-                if not last or re.search(last, line):
-                    start = None
-        return covered
-
-
 def read_exclusions(path):
     exclusions = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        if not line.strip() or line.lstrip().startswith("#"):
-            continue
-        fields = [field.strip() for field in line.split("|")]
-        if len(fields) != 3 or not all(fields):
-            raise SystemExit(f"{path}:{number}: expected 'file | pattern | reason'")
-        exclusions.append(Exclusion(*fields))
+        if line.strip() and not line.lstrip().startswith("#"):
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 3 or not all(fields):
+                raise SystemExit(f"{path}:{number}: expected 'file | pattern | reason'")
+            exclusions.append(fields + [0])
     return exclusions
 
 
-def read_points(path):
-    """Merged points keyed by file, line, column, type and comment."""
-    points = collections.defaultdict(lambda: [0, ""])
-    for line in path.read_text(errors="replace").splitlines():
+def excluded_lines(name, pattern):
+    """Lines that a pattern or a 'first .. last' pair of patterns spans."""
+    first, _, last = pattern.partition(" .. ")
+    lines, start = set(), None
+    for number, text in enumerate((ROOT / name).read_text(errors="replace").splitlines(), 1):
+        if start is None and re.search(first, text):
+            start = number
+        if start is not None:
+            lines.add(number)
+            if not last or re.search(last, text):
+                start = None
+    return lines
+
+
+def split(merged, exclusions):
+    """RTL line and branch points, and cover points, merged across instances.
+
+    The instance name of every point is replaced by its module's, so that
+    verilator_coverage adds up the instances of one module.
+    """
+    header = "# SystemC::Coverage-3\n"
+    rtl, covers, spans = [header], [header], {}
+    for line in merged.read_text(errors="replace").splitlines():
         match = re.match(r"C '(.*)' (\d+)$", line)
         if not match:
             continue
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-        if fields.get("t") not in POINT_TYPES:
-            continue
         name = os.path.normpath(fields["f"])
-        key = (name, int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
-        points[key][0] += int(match.group(2))
-        points[key][1] = fields.get("S", "") or points[key][1]
-    return points
-
-
-def spanned_lines(span, first):
-    lines = set()
-    for part in filter(None, span.split(",")):
-        low, _, high = part.partition("-")
-        lines.update(range(int(low), int(high or low) + 1))
-    return lines or {first}
-
-
-def excluded_by(key, exclusions, spans):
-    name, line = key[0], key[1]
-    for index, exclusion in enumerate(exclusions):
-        if not fnmatch.fnmatch(name, exclusion.file):
+        fields["f"] = name
+        fields["h"] = fields.get("page", "").partition("/")[2]
+        text = "C '" + "".join(f"\x01{key}\x02{value}" for key, value in fields.items())
+        text += f"' {match.group(2)}\n"
+        if fields["t"] == "user" and fnmatch.fnmatch(name, CHECKERS):
+            covers.append(text)
             continue
-        if exclusion.pattern == "*":
-            return exclusion
-        if (index, name) not in spans:
-            text = (ROOT / name).read_text(errors="replace").splitlines()
-            spans[index, name] = exclusion.lines(text)
-        if line in spans[index, name]:
-            return exclusion
-    return None
-
-
-def is_branch(key):
-    """If and else arms, ternary arms and case items."""
-    return key[3] == "branch" or key[4] == "case"
-
-
-def summarize(points, exclusions):
-    """Line and branch counts per RTL file after the exclusions."""
-    lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(lambda: [0, 0])
-    missed = []
-    spans = {}
-    for key, (count, span) in sorted(points.items()):
-        name, first = key[0], key[1]
-        if not is_rtl(name):
+        if fields["t"] not in ("line", "branch") or not is_rtl(name):
             continue
-        exclusion = excluded_by(key, exclusions, spans)
-        if exclusion:
-            exclusion.points += 1
-            continue
-        for line in spanned_lines(span, first):
-            lines[name][line] = lines[name].get(line, False) or count > 0
-        if is_branch(key):
-            branches[name][0] += 1
-            branches[name][1] += count > 0
-        if not count:
-            missed.append(f"{name}:{first}: {key[3]} {key[4]}")
-    (OUT / "missed.txt").write_text("".join(line + "\n" for line in missed))
-    table = {}
-    for name in set(lines) | set(branches):
-        hit = sum(lines[name].values())
-        table[name] = (len(lines[name]), hit, *branches[name])
-    return table
-
-
-# ============================================================================
-# Report
-# ============================================================================
-
-def percent(hit, total):
-    return f"{100.0 * hit / total:5.1f}" if total else "    -"
-
-
-def print_tests(builds, tests):
-    print(f"{'Test':<22} {'Toplevel':<18} {'Result':<12} {'Time s':>7}  Detail")
-    for test in tests:
-        print(f"{test.name:<22} {test.top:<18} {test.result:<12} {test.seconds:7.0f}  "
-              f"{test.detail[:160]}")
-    print()
-    print(f"{'Build':<52} {'Tests':>5} {'Time s':>7}  Result")
-    for build in builds:
-        state = "ok" if build.ok else f"does not compile: {build.detail[:160]}"
-        print(f"{build.top + ' ' + build.files:<52} {len(build.tests):>5} "
-              f"{build.seconds:7.0f}  {state}")
-    print()
-
-
-def print_table(table, missing, exclusions, target):
-    print(f"{'RTL file':<38} {'Lines':>11} {'Line %':>7} {'Branches':>11} {'Branch %':>9}")
-    total = [0, 0, 0, 0]
-    for name in sorted(table):
-        lines, lines_hit, branches, branches_hit = table[name]
-        total = [a + b for a, b in zip(total, table[name])]
-        flag = ""
-        if (lines and 100 * lines_hit < target * lines) or \
-           (branches and 100 * branches_hit < target * branches):
-            flag = "  under target"
-        print(f"{name:<38} {lines_hit:>5}/{lines:<5} {percent(lines_hit, lines):>7} "
-              f"{branches_hit:>5}/{branches:<5} {percent(branches_hit, branches):>9}{flag}")
-    for name in sorted(missing):
-        print(f"{name:<38} {'not measured, no test that builds it ran'}")
-    print(f"{'Total':<38} {total[1]:>5}/{total[0]:<5} {percent(total[1], total[0]):>7} "
-          f"{total[3]:>5}/{total[2]:<5} {percent(total[3], total[2]):>9}")
-    print()
-    if exclusions:
-        print("Exclusions")
         for exclusion in exclusions:
-            used = f"{exclusion.points} point{'' if exclusion.points == 1 else 's'}"
-            print(f"  {exclusion.file} | {exclusion.pattern} | {used} | {exclusion.reason}")
-        print()
-    return total
+            if fnmatch.fnmatch(name, exclusion[0]):
+                key = (exclusion[1], name)
+                if key not in spans and exclusion[1] != "*":
+                    spans[key] = excluded_lines(name, exclusion[1])
+                if exclusion[1] == "*" or int(fields["l"]) in spans[key]:
+                    exclusion[3] += 1
+                    break
+        else:
+            rtl.append(text)
+    (OUT / "rtl.dat").write_text("".join(rtl))
+    (OUT / "cover.dat").write_text("".join(covers))
+
+
+def declared_covers():
+    """Every labelled cover property of the bound checkers, with its module."""
+    found = []
+    for path in sorted(ROOT.glob(CHECKERS)):
+        module = None
+        lines = path.read_text().splitlines()
+        for number, line in enumerate(lines):
+            opening = re.match(r"\s*module\s+(\w+)", line)
+            module = opening.group(1) if opening else module
+            label = re.match(r"\s*(\w+)\s*:\s*$", line)
+            if label and number + 1 < len(lines) and "cover property" in lines[number + 1]:
+                found.append((module, label.group(1)))
+    return found
+
+
+def cover_counts():
+    counts = {}
+    for line in (OUT / "cover.dat").read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if match:
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            key = (fields["page"].partition("/")[2], fields["o"])
+            counts[key] = counts.get(key, 0) + int(match.group(2))
+    return counts
+
+
+def summary(text):
+    """Hit and total points per type from a verilator_coverage summary."""
+    figures = {}
+    for kind, hit, total in re.findall(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)", text, re.M):
+        figures.setdefault(kind, (int(hit), int(total)))
+    return figures
 
 
 # ============================================================================
@@ -426,101 +307,111 @@ def main():
     os.chdir(ROOT)
     start = time.monotonic()
 
-    # Registry
     tests = [parse_test(text) for text in args.tests]
     if args.only.split():
         tests = [test for test in tests if test.name in args.only.split()]
     if not tests:
         print("COVERAGE FAIL no registered test")
         return 1
-    known = set()
-    if pathlib.Path(args.known).exists():
-        for line in pathlib.Path(args.known).read_text().splitlines():
-            line = line.split("#", 1)[0].strip()
-            if line:
-                known.add(line)
+    known = {line.split("#", 1)[0].strip() for line in pathlib.Path(args.known).read_text()
+             .splitlines()} - {""}
     exclusions = read_exclusions(pathlib.Path(args.exclusions))
 
-    # One build per toplevel and file list
+    # One model per toplevel and file list, the largest first
     builds = {}
     for test in tests:
-        key = (test.top, test.files)
-        if key not in builds:
+        if (test.top, test.files) not in builds:
             slug = re.sub(r"[^A-Za-z0-9]+", "_", pathlib.Path(test.files).with_suffix("").as_posix())
-            builds[key] = Build(test.top, test.files, OUT / "build" / f"{test.top}-{slug}")
-        builds[key].tests.append(test)
-    order = sorted(builds.values(), key=lambda build: -len(expand_sources(build)))
+            builds[test.top, test.files] = Build(test.top, test.files,
+                                                 OUT / "build" / f"{test.top}-{slug}")
+        builds[test.top, test.files].tests.append(test)
+    order = sorted(builds.values(), key=lambda build: -len(sources(ROOT / build.files)))
 
-    # Builds first, then each build's tests as it completes
+    # Each model's tests start as soon as it is built
     jobserver = os.pipe()
     os.write(jobserver[1], b"+" * max(args.jobs - 1, 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(build_model, build, jobserver): build for build in order}
         running = []
-        for future in concurrent.futures.as_completed(pending):
+        for future in concurrent.futures.as_completed(
+                [pool.submit(build_model, build, jobserver) for build in order]):
             build = future.result()
             for test in build.tests:
                 if build.ok:
                     running.append(pool.submit(run_test, test, build, args.timeout, known))
                 else:
-                    test.result = "not built"
-                    test.detail = "RTL or testbench does not compile on Verilator"
-        concurrent.futures.wait(running)
+                    test.result, test.detail = "not built", build.detail
         for future in running:
             future.result()
 
-    # Merge
-    data = [str(test.coverage) for test in tests if test.coverage]
-    merged = OUT / "merged.dat"
-    merged.unlink(missing_ok=True)
-    if data:
-        subprocess.run(["verilator_coverage", "--write", str(merged), *data], check=True,
-                       stdout=subprocess.DEVNULL)
-        shutil.rmtree(OUT / "annotated", ignore_errors=True)
-        subprocess.run(["verilator_coverage", "--annotate", str(OUT / "annotated"),
-                        str(merged)], check=True, stdout=subprocess.DEVNULL)
-    points = read_points(merged) if merged.exists() else {}
-    table = summarize(points, exclusions)
+    print(f"{'Test':<26} {'Toplevel':<18} {'Result':<12} {'Time s':>7}  Detail")
+    for test in tests:
+        print(f"{test.name:<26} {test.top:<18} {test.result:<12} {test.seconds:7.0f}  "
+              f"{test.detail[:160]}")
+    print()
 
-    # RTL files no passing build compiled
+    # Merge, then figures from verilator_coverage
+    data = [str(test.coverage) for test in tests if test.coverage]
+    problems = []
+    if not data:
+        print("FAIL no coverage data\nCOVERAGE line=- branch=- covers=-")
+        return 1
+    tool(["verilator_coverage", "--write", str(OUT / "merged.dat"), *data])
+    split(OUT / "merged.dat", exclusions)
+    shutil.rmtree(OUT / "annotated", ignore_errors=True)
+    report = tool(["verilator_coverage", "--report", "hierarchy", str(OUT / "rtl.dat")])
+    print(report[report.index("Design Unit"):] if "Design Unit" in report else report)
+    report = tool(["verilator_coverage", "--annotate", str(OUT / "annotated"), str(OUT / "rtl.dat")])
+    print(report)
+    figures = summary(report)
+
+    print("Exclusions")
+    for file, pattern, reason, points in exclusions:
+        print(f"  {file} | {pattern} | {points} points | {reason}")
+    print()
+
+    # Cover points, each summed over its instances and tests
+    counts = cover_counts()
+    declared = declared_covers()
+    print(f"{'Checker':<26} {'Cover point':<30} {'Count':>9}")
+    for module, label in declared:
+        count = counts.get((module, label))
+        print(f"{module:<26} {label:<30} {'not built' if count is None else count:>9}")
+    missed = [f"{module}.{label}" for module, label in declared if not counts.get((module, label))]
+    print()
+
+    # RTL files that no model whose tests ran compiled
     measured = set()
     for build in builds.values():
-        if build.ok and any(test.coverage for test in build.tests):
-            measured |= build.sources
-    whole = [exclusion.file for exclusion in exclusions if exclusion.pattern == "*"]
-    missing = {name for name in rtl_files() - measured
-               if not any(fnmatch.fnmatch(name, pattern) for pattern in whole)}
+        if any(test.coverage for test in build.tests):
+            measured |= sources(ROOT / build.files)
+    whole = [file for file, pattern, _, _ in exclusions if pattern == "*"]
+    unmeasured = sorted(str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/**/*.sv")
+                        if is_rtl(str(path.relative_to(ROOT)))
+                        and str(path.relative_to(ROOT)) not in measured
+                        and not any(fnmatch.fnmatch(str(path.relative_to(ROOT)), p)
+                                    for p in whole))
 
-    # Report
-    print_tests(list(builds.values()), tests)
-    total = print_table(table, missing, exclusions, args.target)
-    line_figure = 100.0 * total[1] / total[0] if total[0] else 0.0
-    branch_figure = 100.0 * total[3] / total[2] if total[2] else 0.0
-    problems = []
     bad = [test.name for test in tests if test.result not in ("pass", "known issue")]
     if bad:
-        problems.append(f"{len(bad)} of {len(tests)} tests did not pass on Verilator: "
-                        + " ".join(bad))
-    if missing:
-        problems.append(f"{len(missing)} RTL files not measured")
-    if not total[0] or not total[2]:
-        problems.append("no coverage data")
-    if line_figure < args.target or branch_figure < args.target:
-        problems.append("under target")
+        problems.append(f"{len(bad)} of {len(tests)} tests did not pass: " + " ".join(bad))
+    if unmeasured:
+        problems.append("RTL files not measured: " + " ".join(unmeasured))
+    percent = {}
+    for kind in ("line", "branch"):
+        hit, total = figures.get(kind, (0, 0))
+        percent[kind] = 100.0 * hit / total if total else 0.0
+        if percent[kind] < args.target:
+            problems.append(f"{kind} coverage {percent[kind]:.1f}% under {args.target:g}%")
+    if missed:
+        problems.append(f"{len(missed)} of {len(declared)} cover points not hit: "
+                        + " ".join(missed))
     for problem in problems:
         print(f"FAIL {problem}")
-    print(f"run time {time.monotonic() - start:.0f} s, {len(data)} coverage files merged "
-          f"into {merged}, points not hit in {OUT / 'missed.txt'}")
-    print(f"COVERAGE line={line_figure:.1f}% branch={branch_figure:.1f}% "
-          f"target={args.target:g}%")
+    print(f"run time {time.monotonic() - start:.0f} s, {len(data)} coverage files merged, "
+          f"sources annotated in {OUT / 'annotated'}")
+    print(f"COVERAGE line={percent['line']:.1f}% branch={percent['branch']:.1f}% "
+          f"covers={len(declared) - len(missed)}/{len(declared)} target={args.target:g}%")
     return 1 if problems else 0
-
-
-def expand_sources(build):
-    try:
-        return expand_filelist(ROOT / build.files)
-    except OSError:
-        return set()
 
 
 if __name__ == "__main__":
