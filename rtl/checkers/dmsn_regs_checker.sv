@@ -141,6 +141,7 @@ module dmsn_regs_cover
     input logic          clk,
     input logic          rst_n,
     input causes_t       causes_q,
+    input logic          drain_reached,
     input logic          irq,
     input logic    [1:0] s_axil_bresp,
     input logic          s_axil_bvalid,
@@ -157,7 +158,7 @@ module dmsn_regs_cover
   cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_DESCRIPTOR_FAILED]);
 
   cause_drain_reached :
-  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_DRAIN_REACHED]);
+  cover property (@(posedge clk) disable iff (!rst_n) drain_reached);
 
   cause_protocol_fault :
   cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_PROTOCOL_FAULT]);
@@ -183,6 +184,7 @@ bind dmsn_regs dmsn_regs_cover u_regs_cover (
     .clk          (clk),
     .rst_n        (rst_n),
     .causes_q     (causes_q),
+    .drain_reached(drain_reached_q),
     .irq          (irq),
     .s_axil_bresp (s_axil_bresp),
     .s_axil_bvalid(s_axil_bvalid),
