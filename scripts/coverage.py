@@ -222,8 +222,9 @@ def excluded_lines(name, pattern):
 def split(merged, exclusions):
     """RTL line and branch points, and cover points, merged across instances.
 
-    The instance name of every point is replaced by its module's, so that
-    verilator_coverage adds up the instances of one module.
+    Every point is given its module as instance name, less the suffix that
+    Verilator gives a parameter set, so that verilator_coverage adds up the
+    instances and parameter sets of one module.
     """
     header = "# SystemC::Coverage-3\n"
     rtl, covers, spans = [header], [header], {}
@@ -233,8 +234,9 @@ def split(merged, exclusions):
             continue
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         name = os.path.normpath(fields["f"])
-        fields["f"] = name
-        fields["h"] = fields.get("page", "").partition("/")[2]
+        kind, _, module = fields["page"].partition("/")
+        module = module.split("__")[0]
+        fields.update(f=name, page=f"{kind}/{module}", h=module)
         text = "C '" + "".join(f"\x01{key}\x02{value}" for key, value in fields.items())
         text += f"' {match.group(2)}\n"
         if fields["t"] == "user" and fnmatch.fnmatch(name, CHECKERS):
