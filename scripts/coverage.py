@@ -201,7 +201,7 @@ def read_exclusions(path):
             fields = [field.strip() for field in line.split("|")]
             if len(fields) != 3 or not all(fields):
                 raise SystemExit(f"{path}:{number}: expected 'file | pattern | reason'")
-            exclusions.append(fields + [0])
+            exclusions.append(fields + [set()])
     return exclusions
 
 
@@ -250,7 +250,7 @@ def split(merged, exclusions):
                 if key not in spans and exclusion[1] != "*":
                     spans[key] = excluded_lines(name, exclusion[1])
                 if exclusion[1] == "*" or int(fields["l"]) in spans[key]:
-                    exclusion[3] += 1
+                    exclusion[3].add((name, fields["l"], fields.get("n"), fields["t"]))
                     break
         else:
             rtl.append(text)
@@ -368,7 +368,7 @@ def main():
 
     print("Exclusions")
     for file, pattern, reason, points in exclusions:
-        print(f"  {file} | {pattern} | {points} points | {reason}")
+        print(f"  {file} | {pattern} | {len(points)} points | {reason}")
     print()
 
     # Cover points, each summed over its instances and tests

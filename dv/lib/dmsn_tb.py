@@ -6,6 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 CLOCK_NS = 2.5
@@ -13,14 +14,19 @@ CLOCK_NS = 2.5
 
 def start_clock(clock, reset):
     """Start the clock with the active-low reset asserted before its first edge."""
+    # From a random start the simulator's first evaluation can see a rising
+    # clock edge, and the bound checkers would then sample the random state.
+    # Clock and reset are driven low at once, ahead of that evaluation.
+    clock.value = Immediate(0)
+    reset.value = Immediate(0)
     cocotb.start_soon(_power_on(clock, reset))
 
 
 async def _power_on(clock, reset):
-    # A random two-state start can leave the reset input low already, and the
-    # asynchronous resets then see no falling edge before the first clock
-    # edge, where the bound checkers sample. The reset is pulsed high and low
-    # within the first picoseconds, and the clock starts low after it.
+    # A reset input that started low gives the asynchronous resets no falling
+    # edge before the first clock edge, where the bound checkers sample. The
+    # reset is pulsed high and low within the first picoseconds, and the
+    # clock starts low after it.
     await Timer(1, unit="ps")
     reset.value = 1
     await Timer(1, unit="ps")
