@@ -7,10 +7,16 @@ Known Issues
 Failing Tests and Missed Targets
 ================================
 
-No registered test fails and no target is missed in the latest run of
-``make test``. A test that fails is kept in the suite, listed here with its
-figure and the make target that measured it, and named in
-``dv/known_failing.txt`` so that ``make test`` reports it without failing.
+No registered test fails in the latest run of ``make test``. A test that
+fails is kept in the suite, listed here with its figure and the make target
+that measured it, and named in ``dv/known_failing.txt`` so that ``make test``
+reports it without failing.
+
+``make coverage`` fails because two cover points of the test plan are not
+hit. ``failed_flags`` and ``failed_row`` wait for the FLAGS and ROW
+descriptor checks (codes 9 and 10), which the command engine does not make
+yet, and for a test that posts such descriptors. The stimulus for each is
+given in the Damson-DPI Test Plan (section 3).
 
 Weaknesses
 ==========
@@ -30,9 +36,10 @@ Formal depth                                    15 of the 17 SymbiYosys properti
                                                 proofs of 14 to 24 cycles from reset. Only two
                                                 release properties are proved for every depth
                                                 (``make formal``)
-Coverage start state                            Verilator starts every variable at zero in the
-                                                coverage run, while the simulator starts from a
-                                                random state (``make coverage``)
+Cover points in generate loops                  Verilator counts the instances of a cover
+                                                property in a generate loop as one point, so the
+                                                comparator's cover points do not tell its two lanes
+                                                apart (``make coverage``)
 Descriptor row numbers                          The command engine does not check row and
                                                 expected-head numbers against the build's
                                                 extension rows

@@ -1,0 +1,353 @@
+=======================
+Damson-DPI Test Plan
+=======================
+
+.. sectnum::
+
+The scanner is verified by cocotb tests at two levels. A unit test drives one
+unit (or a unit with its RAM wrappers and a small harness) through its ports
+and compares it against a Python model of that unit. A top-level test drives
+the small or the large build through its AXI ports, with a DRAM model behind
+the read master, and compares every report against the reference model of the
+block. ``make test`` runs every registered test on the simulator from a random
+two-state start. ``make coverage`` runs the same tests on Verilator from a
+random start, measures line and branch coverage of the RTL, and counts the
+cover points of the bound checkers (Damson-DPI RTL Coverage, section 1).
+
+Every feature and corner case of the Damson-DPI Interface Specification is
+listed below with the registered tests that exercise it and the cover points
+that show it was reached. A test is named by its make target (``make
+test-NAME``) and, where it matters, by its test case in parentheses. A test
+is named only where its code was read and, for a feature with a cover point,
+where its own coverage data hit that point.
+
+Features
+========
+
+Input Stream
+------------
+
+The table covers the input sideband, the beat rules and the input
+acceptance (specification section 3).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Sideband sampled on the first beat          ingress, top_scan, top_random                --
+Beat before the last with a ``tkeep`` bit   ingress (beat_faults), top_random            ``fault_keep_before_last``,
+clear contributes no bytes                                                               ``cause_protocol_fault``
+Hole in the last beat's ``tkeep``           ingress (beat_faults), top_random            ``fault_keep_hole``
+Sideband that changes after the first beat  ingress (beat_faults), top_random            ``fault_sideband_changed``
+``eos`` that differs from ``tlast``         ingress (beat_faults), top_random            ``fault_eos``
+Stream set with a flow out of range         ingress (stream_flag_and_flow_range),        ``fault_flow_range``
+                                            top_random
+Packet of zero bytes                        ingress (gaps_and_short_segments),           ``empty_packet``
+                                            top_random
+Oversize packet cut at the largest packet   ingress (oversize_packet),                   ``oversize_cut``, ``report_oversize``
+                                            top_errors (oversize_packet), top_random
+Packet of exactly the largest size kept     top_errors (oversize_packet)                 --
+whole
+Input held for collector credits            ingress (credit_and_tag_limits),             ``collector_backpressure``
+                                            top_figures, top_random
+Input held for the last free tag            ingress (credit_and_tag_limits)              ``tags_exhausted``
+Input held for history lines                ingress (history_full_first_beat)            ``history_full``
+Rate match after a packet and per report    ingress, top_figures                         ``rate_match_hold``
+beat
+=========================================== ============================================ ===========================================
+
+Flow Context
+------------
+
+The table covers the flow contexts and carried bytes (specification
+section 3.4).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Context started, continued and left alone   ingress (gaps_and_short_segments,            ``carried_bytes``
+by the stream flag                          stream_flag_and_flow_range),
+                                            top_scan (stream_flag_low)
+63 carried bytes                            ingress, top_random                          ``carried_bytes_full``
+Sequence gap restarts the context           ingress (gaps_and_short_segments),           ``sequence_gap``, ``report_gap``
+                                            top_scan (sequence_gap), top_random
+Match spanning two segments of one flow     top_scan (signature_across_segments,         ``match_in_carried_bytes``
+                                            short_carry_reach), compare (carried_bound)
+Window reaching before the carried bytes    top_scan (no_carry_reach), compare           --
+raises no candidate and no match            (carried_bound)
+Oversize stream packet leaves the context   ingress (oversize_packet),                   ``oversize_cut``
+invalid                                     top_errors (oversize_packet)
+Back-to-back packets of one flow            ingress (one_beat_segments_back_to_back)     --
+=========================================== ============================================ ===========================================
+
+Output Stream and Reports
+-------------------------
+
+The table covers the output stream and the report (specification section 4).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Packets leave in order, payload then        release, every top-level test                 --
+report
+Report cap of 16 matches and overflow       release, top_errors (report_cap),            ``report_cap_overflow``
+                                            top_random
+More than two matches of one candidate,     tracker (many_matches), top_random           ``match_drain``
+drained from the match store
+First-match mode with overflow              release, top_errors (first_match_mode),      ``first_match_overflow``
+                                            top_random (random_errors)
+Scan-error flag in the report               release, top_errors, top_random              ``report_scan_error``
+Output backpressure                         release (slow_output), top_random            ``output_backpressure``
+=========================================== ============================================ ===========================================
+
+Matching
+--------
+
+The table covers the match rule and the record checks (specification
+sections 5 and 7.1).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Exact match in one beat and across beats    top_scan (one_match, match_across_beats),    ``match_from_earlier_beat``
+                                            compare
+Case-insensitive record                     top_scan (case_pair), top_random, compare    ``nocase_match``
+Case-sensitive and case-insensitive record  top_scan (case_pair), top_figures            ``case_pair_fetched``, ``two_lane_lookup``
+with one folded suffix, both fetched for    (adversarial)
+one candidate
+Offset, depth and rule-group mask           compare (random_records), top_random         --
+Generation window of a record               compare (random_records), top_command        --
+                                            (delete_in_flight)
+Nested classes at one position              top_scan (nested_classes)                    --
+Malformed record                            compare, top_errors (dram_error),            ``malformed_record``
+                                            top_random (random_errors)
+DRAM read error on a record fill            cache (error_fill), axi_read,                ``fill_read_error``, ``fill_error``,
+                                            top_errors (dram_error)                      ``read_error_record``
+=========================================== ============================================ ===========================================
+
+Filters and Bucket Table
+------------------------
+
+The table covers the hashes, filters and bucket chains (specification
+sections 6 and 7.2).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Filter and bucket hashes                    hash, hash_large, window, collector          --
+Filter writes and probes on every copy      bloom, bloom_macros, bloom_macros_large      --
+False candidate rate                        filter_accuracy                              --
+Extension-row walk                          tracker (chains_and_limit), top_errors       ``extension_walk``
+                                            (extension_chain), top_random
+Chain longer than CHAIN_LIMIT               tracker (chains_and_limit), top_errors       ``chain_limit_error``, ``cause_scan_error``
+                                            (chain_limit), top_random (random_errors)
+Bucket row written while lookups run        tracker (command_race)                       ``row_write_meets_lookup``
+=========================================== ============================================ ===========================================
+
+Verification Back End
+---------------------
+
+The table covers the queues and races of the tracker, cache and release that
+the specification bounds through its latency and ordering rules (sections 11
+and 12).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Every tracker entry in use                  tracker (entries_exhausted)                  ``tracker_full``
+Tracker holds the collector back            collector, top_errors, top_random            ``tracker_backpressure``
+Every reorder slot in use                   collector (slots_held_back), top_random      ``reorder_full``
+Bare end mark of a packet without hits      collector (empty_beats)                      ``end_mark``
+Miss merged into an outstanding fill        cache (merged_misses)                        ``miss_merged``
+Every fill entry in use                     cache (fill_table_full)                      ``fill_table_full``
+Invalidate of a line a tracker entry waits  cache (invalidate_racing_fill),              ``invalidate_waited_line``,
+on, and a delete while a verification of    top_command (delete_in_flight)               ``delete_during_fill``
+the record is in flight
+Invalidate after a fill returned, before    cache (invalidate_at_fill_return)            ``invalidate_returned_fill``
+it is installed
+=========================================== ============================================ ===========================================
+
+Command Ring
+------------
+
+The table covers the command ring, its opcodes and its failures
+(specification section 8).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+NOP, with and without commit                command (descriptor_sequence)                ``done_nop``, ``done_commit``
+ADD to the home row and with a new          command, top_command, top_errors             ``done_add_home_row``, ``done_add_new_row``
+extension row                               (extension_chain)
+DELETE                                      command, top_command (delete_in_flight)      ``done_delete``
+UNLINK of a slot and of an extension row    command, top_command (unlink_rows)           ``done_unlink_slot``, ``done_unlink_row``
+REBUILD, INSERT and SWAP                    command (swap_waits_for_map), top_command    ``done_rebuild``, ``done_insert``,
+                                                                                         ``done_swap``
+REBUILD, INSERT and SWAP under traffic      top_command (rebuild_swap_under_traffic,     ``rebuild_under_traffic``,
+                                            add_after_swap)                              ``insert_under_traffic``,
+                                                                                         ``swap_under_traffic``
+SWAP waits for a packet in progress         command (swap_waits_for_map), top_command    ``swap_waits_for_packet``
+                                            (add_after_swap)
+Failure OPCODE, HEAD, GENERATION, FULL,     command (failure_codes)                      ``failed_opcode``, ``failed_head``,
+NOT_FOUND, CLASS and REBUILD                                                             ``failed_generation``, ``failed_full``,
+                                                                                         ``failed_not_found``, ``failed_class``,
+                                                                                         ``failed_rebuild``
+Failure RING_READ                           command (failure_codes), top_command         ``failed_ring_read``, ``ring_read_error``
+                                            (ring_read_error)
+Failure FLAGS and ROW                       none                                         ``failed_flags``, ``failed_row``
+Restart after a failure                     command (failure_codes), top_command         ``restart_after_failure``,
+                                            (refused_generation, ring_read_error)        ``cause_descriptor_failed``
+ENGINE_ENABLE holds the ring                command (disable_and_state)                  --
+Ring index wrap                             command (ring_index_wrap)                    --
+ADD cost                                    add_cost                                     --
+=========================================== ============================================ ===========================================
+
+Registers, Counters and Interrupts
+----------------------------------
+
+The table covers the register file (specification section 10).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Reset values, access types and strobes      regs (reset_values, read_write_and_strobes)  --
+Unmapped address answered with SLVERR       regs (unmapped_slverr)                       ``read_slverr``, ``write_slverr``
+Counter snapshot and 64-bit carry           regs (counter_snapshot, counter_carry)       --
+Counters against the reports                every top-level test through ``finish``      --
+Every interrupt cause and ``irq``           regs (interrupts), top_errors (dram_error)   ``cause_scan_error``,
+                                                                                         ``cause_descriptor_failed``,
+                                                                                         ``cause_drain_reached``,
+                                                                                         ``cause_protocol_fault``,
+                                                                                         ``cause_dram_error``, ``irq_raised``
+Register header of the C driver             regs (c_header_agrees)                       --
+=========================================== ============================================ ===========================================
+
+Reset and Initialization
+------------------------
+
+The table covers reset and the initialization sweep (specification
+section 11).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Ports idle in reset                         regs (first_cycle_after_reset), ingress,     --
+                                            release, hash (idle_after_reset)
+Reset under traffic                         top_reset (reset_mid_traffic), release       ``reset_under_traffic``
+                                            (reset_mid_traffic)
+Register write and ring read right after    top_reset (reset_mid_traffic,                --
+reset                                       ring_after_reset)
+=========================================== ============================================ ===========================================
+
+Timing Figures
+--------------
+
+The latency, line-rate, candidate-rate and ADD-cost figures of the
+specification (section 13) are measured by top_figures, top_figures_large,
+top_line_rate_large, top_line_rate_long_large, tracker (two_records_rate,
+latency), release (retire_rate, egress_throughput) and add_cost. They carry
+no cover point, because each test fails when its figure is missed.
+
+Cover Points
+============
+
+Each cover point is a ``cover property`` in the bound checker of the unit
+that it observes, and is counted over every instance and every test. The
+table lists them by checker.
+
+=========================== ============================= =======================================================
+Checker                     Cover point                   Hit when
+=========================== ============================= =======================================================
+``dmsn_ingress_checker``    ``sequence_gap``              A packet counts in SEQUENCE_GAPS
+\                           ``oversize_cut``              A packet counts in OVERSIZE_PACKETS
+\                           ``carried_bytes``             A first beat carries bytes of its flow
+\                           ``carried_bytes_full``        A first beat carries 63 bytes
+\                           ``empty_packet``              A first beat is the last and has no byte
+\                           ``fault_keep_before_last``    A beat before the last has a ``tkeep`` bit clear
+\                           ``fault_keep_hole``           A last beat has a hole in ``tkeep``
+\                           ``fault_sideband_changed``    A later beat's flow, seq, stream or groups differ
+\                           ``fault_eos``                 ``eos`` differs from ``tlast``
+\                           ``fault_flow_range``          A stream packet names a flow out of range
+\                           ``collector_backpressure``    ``tvalid`` is high with no collector credit left
+\                           ``tags_exhausted``            A first beat waits with no free tag
+\                           ``history_full``              A first beat waits with fewer than two free lines
+\                           ``rate_match_hold``           ``tvalid`` is high while the rate match holds the input
+``dmsn_collector_checker``  ``reorder_full``              Every reorder slot is held
+\                           ``tracker_backpressure``      A candidate waits on the tracker
+\                           ``end_mark``                  A bare end mark is sent
+``dmsn_tracker_checker``    ``tracker_full``              A candidate waits with every tracker entry in use
+\                           ``extension_walk``            A candidate goes on to an extension row
+\                           ``chain_limit_error``         A candidate reaches CHAIN_LIMIT with rows left
+\                           ``case_pair_fetched``         A row has agreeing case-sensitive and
+                                                          case-insensitive slots for one candidate
+\                           ``two_lane_lookup``           Two lookups of one candidate are taken together
+\                           ``match_drain``               Release drains IDs beyond the first two
+\                           ``row_write_meets_lookup``    A bucket row write meets a waiting candidate
+``dmsn_cache_checker``      ``miss_merged``               A lane 0 miss joins a fill already out
+\                           ``invalidate_waited_line``    An invalidation turns a fill stale before it returns
+\                           ``invalidate_returned_fill``  An invalidation turns a returned fill stale before it
+                                                          is installed
+\                           ``fill_table_full``           No fill entry is free
+\                           ``fill_error``                A fill holds an error response
+``dmsn_compare_checker``    ``match_in_carried_bytes``    A match starts in the carried bytes
+\                           ``match_from_earlier_beat``   A match starts in an earlier beat of the packet
+\                           ``nocase_match``              A case-insensitive record matches
+\                           ``malformed_record``          A record read without error gives an error result
+\                           ``read_error_record``         A record arrives with a read error
+``dmsn_release_checker``    ``report_cap_overflow``       A report lists 16 matches and sets overflow
+\                           ``first_match_overflow``      A report lists one match and sets overflow
+\                           ``report_gap``                A report sets the gap flag
+\                           ``report_scan_error``         A report sets the scan-error flag
+\                           ``report_oversize``           A report sets the oversize flag
+\                           ``output_backpressure``       ``m_axis_tvalid`` is high with ``m_axis_tready`` low
+``dmsn_axi_read_checker``   ``fill_read_error``           A record fill beat returns an error response
+\                           ``ring_read_error``           A ring read beat returns an error response
+``dmsn_command_cover``      ``done_nop``                  A NOP completes
+\                           ``done_add_home_row``         An ADD without the new row flag completes
+\                           ``done_add_new_row``          An ADD with a new extension row completes
+\                           ``done_delete``               A DELETE completes
+\                           ``done_unlink_slot``          An UNLINK of a slot completes
+\                           ``done_unlink_row``           An UNLINK of an extension row completes
+\                           ``done_rebuild``              A REBUILD completes
+\                           ``done_insert``               An INSERT completes
+\                           ``done_swap``                 A SWAP completes
+\                           ``done_commit``               A descriptor with commit completes
+\                           ``failed_opcode`` ..          STATUS.ERROR takes code 1 (OPCODE), 2 (HEAD), 3
+                            ``failed_row``                (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
+                                                          7 (CLASS), 8 (REBUILD), 9 (FLAGS) or 10 (ROW), one
+                                                          point each
+\                           ``restart_after_failure``     ENGINE_RESTART is written while the engine is stopped
+``dmsn_regs_cover``         ``cause_scan_error`` ..       Each interrupt cause is raised, one point each
+                            ``cause_dram_error``
+\                           ``irq_raised``                ``irq`` is high
+\                           ``write_slverr``              A write is answered with SLVERR
+\                           ``read_slverr``               A read is answered with SLVERR
+``dmsn_top_checker``        ``rebuild_under_traffic``     A REBUILD runs with a beat in the front pipeline or a
+                                                          packet in progress
+\                           ``insert_under_traffic``      An INSERT runs likewise
+\                           ``swap_under_traffic``        A SWAP runs likewise
+\                           ``swap_waits_for_packet``     A SWAP waits while a packet in progress holds the old map
+\                           ``delete_during_fill``        A DELETE turns a fill stale
+\                           ``reset_under_traffic``       ``rst_n`` falls with a packet in progress or output
+                                                          pending
+=========================== ============================= =======================================================
+
+Cover Points Not Hit
+====================
+
+``make coverage`` fails while any cover point is not hit. The table lists the
+points that the registered tests do not reach, with the stimulus that would
+reach them.
+
+=========================== ======================================================================
+Cover point                 Stimulus
+=========================== ======================================================================
+``failed_flags``            Post, one at a time with a restart between them, a descriptor with a
+                            flag bit of 4 to 7 set, a DELETE with the new row flag, an ADD with
+                            the new row flag and row 0xFFFF, and an ADD with the row unlink
+                            flag. Each must stop the engine with STATUS.ERROR 9 before any of its
+                            effects. The command engine does not make the FLAGS check yet.
+``failed_row``              Post an ADD with row 1,024 (the first number past the extension
+                            rows of the small and large builds) and an UNLINK with row unlink
+                            and an expected head of 1,024. Each must stop the engine with
+                            STATUS.ERROR 10. The command engine does not make the ROW check yet.
+=========================== ======================================================================

@@ -70,7 +70,7 @@ integration runs (`.ci/run`). Python packages are listed in
 | `make test-NAME` | One registered test (names in dv/unit/*/test.mk and dv/top/test.mk) |
 | `make mutants` | The planted-fault table in dv/mutants.tsv, each fault in a copy     |
 | `make formal` | SymbiYosys properties of the tracker and release on the layout build |
-| `make coverage` | Line and branch coverage of every registered test on Verilator     |
+| `make coverage` | Line, branch and cover-point coverage of every registered test on Verilator |
 | `make model` | The Murphi models of the update protocol (not in CI)                   |
 
 The tools that run each step, with their versions, are listed in
@@ -93,7 +93,8 @@ latest run on this repository. Targets are those of the requirements.
 | Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 305 / 303 | `make test-top_figures`, `make test-top_figures_large` |
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Engine cycles per ADD | <= 32 | 20 max, 14.6 mean | `make test-add_cost` |
-| Line and branch coverage | >= 90% | 99.6% / 99.2% | `make coverage` |
+| Line and branch coverage | >= 90% | 99.5% / 99.7% | `make coverage` |
+| Cover points of the test plan hit | all | 75 of 77 | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 2 proved, 15 bounded at 14 to 24 cycles | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
@@ -110,6 +111,8 @@ netlist are not run yet. The known issues and weaknesses are listed in
   pipeline stages.
 - [doc/design_review.rst](doc/design_review.rst): review findings and the
   tests that cover them.
+- [doc/test_plan.rst](doc/test_plan.rst): features, the tests that exercise
+  them and their cover points.
 - [doc/known_issues.rst](doc/known_issues.rst): failing tests, missed
   targets and missing features.
 - `include/dmsn_regs.h`: register header for software.
