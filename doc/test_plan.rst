@@ -18,8 +18,8 @@ Every feature and corner case of the Damson-DPI Interface Specification is
 listed below with the registered tests that exercise it and the cover points
 that show it was reached. A test is named by its make target (``make
 test-NAME``) and, where it matters, by its test case in parentheses. A test
-is named only where its code was read and, for a feature with a cover point,
-where its own coverage data hit that point.
+is named only where its code was read. Where the feature's cover point lies in
+a checker that the test builds, the test's own coverage data also hit it.
 
 Features
 ========
