@@ -18,7 +18,6 @@ from dmsn_model import Beat, Model, check_report, parse_report
 from dmsn_tables import BUILDS, DramImage, Table, add_descriptor
 from dmsn_tb import start_clock
 
-CLOCK_NS = 2.5
 INIT_CYCLES = 6000
 
 # Register offsets
