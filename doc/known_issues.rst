@@ -32,9 +32,10 @@ Formal depth                                    The three progress properties ar
                                                 bounds are not worst-case latencies. The 15
                                                 safety properties are proved for every depth
                                                 (``make formal``)
-Coverage start state                            Verilator starts every variable at zero in the
-                                                coverage run, while the simulator starts from a
-                                                random state (``make coverage``)
+Cover points in generate loops                  Verilator counts the instances of a cover
+                                                property in a generate loop as one point, so the
+                                                comparator's cover points do not tell its two lanes
+                                                apart (``make coverage``)
 Extension row ownership                         The command engine checks that a row number
                                                 names a row of the table, not that the row is
                                                 free for a new-row ADD or lies in the bucket's
