@@ -159,11 +159,14 @@ Measured Figures
 ================
 
 The figures below were measured with ``make coverage JOBS=3`` on 8 cores
-shared with other jobs (load average 7 to 15). All 39 registered tests were
-built and run on Verilator from a random start and all passed: 30 unit tests
-and the 9 top-level tests (top_scan, top_errors, top_reset, top_command,
-top_random, top_figures, top_line_rate_large, top_figures_large and
-top_line_rate_long_large). No model failed to build.
+shared with other jobs (load average 7 to 15). All 39 tests registered at the
+time were built and run on Verilator from a random start and all passed: 30
+unit tests and 9 top-level tests (top_scan, top_errors, top_reset,
+top_command, top_random, top_figures, top_line_rate_large, top_figures_large
+and top_line_rate_long_large). No model failed to build. The six top-level
+tests registered since (top_descriptor, top_registers, top_updates,
+top_random_large, top_beats_large and top_corners) were not in this run, and
+the figures below do not include them.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -190,8 +193,9 @@ The points not hit are the default arms of two case statements in
 ``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
 ``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``. The layout top
 level was excluded whole. The cover points not hit are ``failed_flags`` and
-``failed_row`` of the command engine, whose descriptor checks are not in the
-RTL yet (Damson-DPI Test Plan, section 3).
+``failed_row`` of the command engine, whose descriptor checks were not in the
+RTL at the time. The command engine makes both checks now, and top_descriptor
+drives both points (Damson-DPI Test Plan, section 3).
 
 Built from scratch, the run took 1,941 s. With the models that a later
 change left alone kept from that run, it took 1,125 s. The longest test, top_figures, took

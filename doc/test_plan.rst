@@ -19,7 +19,11 @@ listed below with the registered tests that exercise it and the cover points
 that show it was reached. A test is named by its make target (``make
 test-NAME``) and, where it matters, by its test case in parentheses. A test
 is named only where its code was read. Where the feature's cover point lies in
-a checker that the test builds, the test's own coverage data also hit it.
+a checker that the test builds, the test's own coverage data also hit it in
+the measured run (Damson-DPI RTL Coverage, section 5). The top-level tests
+top_descriptor, top_registers, top_updates, top_random_large, top_beats_large
+and top_corners were registered after that run, so their cover points are
+named from their code and have not been counted yet.
 
 Features
 ========
@@ -33,20 +37,28 @@ acceptance (specification section 3).
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
-Sideband sampled on the first beat          ingress, top_scan, top_random                --
-Beat before the last with a ``tkeep`` bit   ingress (beat_faults), top_random            ``fault_keep_before_last``,
-clear contributes no bytes                                                               ``cause_protocol_fault``
-Hole in the last beat's ``tkeep``           ingress (beat_faults), top_random            ``fault_keep_hole``
-Sideband that changes after the first beat  ingress (beat_faults), top_random            ``fault_sideband_changed``
-``eos`` that differs from ``tlast``         ingress (beat_faults), top_random            ``fault_eos``
+Sideband sampled on the first beat          ingress, top_scan, top_random,               --
+                                            top_random_large
+Beat before the last with a ``tkeep`` bit   ingress (beat_faults), top_random,           ``fault_keep_before_last``,
+clear contributes no bytes                  top_random_large                             ``cause_protocol_fault``
+Hole in the last beat's ``tkeep``           ingress (beat_faults), top_random,           ``fault_keep_hole``
+                                            top_random_large
+Sideband that changes after the first beat  ingress (beat_faults), top_random,           ``fault_sideband_changed``
+                                            top_random_large
+``eos`` that differs from ``tlast``         ingress (beat_faults), top_random,           ``fault_eos``
+                                            top_random_large
 Stream set with a flow out of range         ingress (stream_flag_and_flow_range),        ``fault_flow_range``
-                                            top_random
+                                            top_random, top_random_large
 Packet of zero bytes                        ingress (gaps_and_short_segments),           ``empty_packet``
-                                            top_random
-Oversize packet cut at the largest packet   ingress (oversize_packet),                   ``oversize_cut``, ``report_oversize``
-                                            top_errors (oversize_packet), top_random
-Packet of exactly the largest size kept     top_errors (oversize_packet)                 --
-whole
+                                            top_random, top_random_large,
+                                            top_beats_large (match_across_segments,
+                                            partial_last_beats)
+Oversize packet cut at the largest packet   ingress (oversize_packet), top_errors        ``oversize_cut``, ``report_oversize``
+                                            (oversize_packet), top_random,
+                                            top_random_large, top_beats_large
+                                            (match_across_segments, partial_last_beats)
+Packet of exactly the largest size kept     top_errors (oversize_packet),                --
+whole                                       top_beats_large (partial_last_beats)
 Input held for collector credits            ingress (credit_and_tag_limits),             ``collector_backpressure``
                                             top_figures, top_random
 Input held for the last free tag            ingress (credit_and_tag_limits)              ``tags_exhausted``
@@ -65,18 +77,32 @@ section 3.4).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Context started, continued and left alone   ingress (gaps_and_short_segments,            ``carried_bytes``
-by the stream flag                          stream_flag_and_flow_range),
-                                            top_scan (stream_flag_low)
-63 carried bytes                            ingress, top_random                          ``carried_bytes_full``
-Sequence gap restarts the context           ingress (gaps_and_short_segments),           ``sequence_gap``, ``report_gap``
-                                            top_scan (sequence_gap), top_random
+by the stream flag                          stream_flag_and_flow_range), top_scan
+                                            (stream_flag_low), top_beats_large
+                                            (match_across_segments)
+63 carried bytes                            ingress, top_random, top_beats_large         ``carried_bytes_full``
+                                            (partial_last_beats)
+Sequence gap restarts the context           ingress (gaps_and_short_segments), top_scan  ``sequence_gap``, ``report_gap``
+                                            (sequence_gap), top_random,
+                                            top_random_large, top_beats_large
+                                            (match_across_segments)
+Sequence number that wraps past 2^32        top_beats_large (match_across_segments)      --
+continues the context
 Match spanning two segments of one flow     top_scan (signature_across_segments,         ``match_in_carried_bytes``
-                                            short_carry_reach), compare (carried_bound)
+                                            short_carry_reach), compare (carried_bound),
+                                            top_beats_large (match_across_segments,
+                                            nested_classes, partial_last_beats)
+Match spanning three segments, or two with  top_beats_large (match_across_segments)      ``match_in_carried_bytes``
+a segment of zero bytes between them
+Segments of two flows interleaved           top_beats_large (match_across_segments)      --
 Window reaching before the carried bytes    top_scan (no_carry_reach), compare           --
-raises no candidate and no match            (carried_bound)
-Oversize stream packet leaves the context   ingress (oversize_packet),                   ``oversize_cut``
-invalid                                     top_errors (oversize_packet)
-Back-to-back packets of one flow            ingress (one_beat_segments_back_to_back)     --
+raises no candidate and no match            (carried_bound), top_beats_large
+                                            (match_across_segments)
+Oversize stream packet leaves the context   ingress (oversize_packet), top_errors        ``oversize_cut``
+invalid                                     (oversize_packet), top_beats_large
+                                            (match_across_segments)
+Back-to-back packets of one flow            ingress (one_beat_segments_back_to_back),    --
+                                            top_beats_large (match_across_segments)
 =========================================== ============================================ ===========================================
 
 Output Stream and Reports
@@ -87,16 +113,49 @@ The table covers the output stream and the report (specification section 4).
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
-Packets leave in order, payload then        release, every top-level test                 --
-report
+Packets leave in order, payload then report release, every top-level test that sends     --
+                                            packets
 Report cap of 16 matches and overflow       release, top_errors (report_cap),            ``report_cap_overflow``
-                                            top_random
+                                            top_random, top_beats_large (nested_classes,
+                                            partial_last_beats)
 More than two matches of one candidate,     tracker (many_matches), top_random           ``match_drain``
 drained from the match store
 First-match mode with overflow              release, top_errors (first_match_mode),      ``first_match_overflow``
-                                            top_random (random_errors)
-Scan-error flag in the report               release, top_errors, top_random              ``report_scan_error``
-Output backpressure                         release (slow_output), top_random            ``output_backpressure``
+                                            top_random (random_errors), top_random_large
+                                            (random_errors)
+Scan-error flag in the report               release, top_errors, top_random,             ``report_scan_error``
+                                            top_random_large (random_errors)
+Output backpressure                         release (slow_output), top_random,           ``output_backpressure``
+                                            top_random_large
+=========================================== ============================================ ===========================================
+
+Beat Width
+----------
+
+The table covers the corners that fall on beat boundaries. They are run on
+the 32-byte beats of the large build (specification sections 3.2, 3.4
+and 4.2).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Match of 2 to 64 bytes from every start     top_beats_large (match_from_previous_beat)   ``match_from_earlier_beat``
+offset of a beat that reaches the next beat
+Last beat with each kept length from 1 to   top_beats_large (partial_last_beats)         --
+32 bytes, in packets of one to three beats
+Last beat with no ``tkeep`` bit set, alone  top_beats_large (partial_last_beats)         ``empty_packet``
+or after one or two full beats
+Bytes past the last kept byte neither       top_beats_large (partial_last_beats)         --
+scanned nor carried
+Segments of one flow cut at every kept      top_beats_large (partial_last_beats)         ``match_in_carried_bytes``
+length, with matches carried across the
+cuts
+Report of every length from the header      top_beats_large (partial_last_beats)         ``report_cap_overflow``
+alone to 16 matches in three beats
+Cut at the largest packet through a match   top_beats_large (partial_last_beats)         ``oversize_cut``
+that would end past it
+Matches of every class ending together at   top_beats_large (nested_classes)             --
+each offset of a beat
 =========================================== ============================================ ===========================================
 
 Matching
@@ -109,19 +168,31 @@ sections 5 and 7.1).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Exact match in one beat and across beats    top_scan (one_match, match_across_beats),    ``match_from_earlier_beat``
-                                            compare
-Case-insensitive record                     top_scan (case_pair), top_random, compare    ``nocase_match``
+                                            compare, top_beats_large
+                                            (match_from_previous_beat)
+Case-insensitive record                     top_scan (case_pair), top_random, compare,   ``nocase_match``
+                                            top_random_large, top_beats_large,
+                                            top_updates (case_pair_under_traffic)
 Case-sensitive and case-insensitive record  top_scan (case_pair), top_figures            ``case_pair_fetched``, ``two_lane_lookup``
-with one folded suffix, both fetched for    (adversarial)
-one candidate
-Offset, depth and rule-group mask           compare (random_records), top_random         --
+with one folded suffix, both fetched for    (adversarial), top_updates
+one candidate                               (case_pair_under_traffic)
+Two case-sensitive records whose keys       top_beats_large (nested_classes)             --
+differ only in case
+Offset, depth and rule-group mask           compare (random_records), top_random,        --
+                                            top_random_large
 Generation window of a record               compare (random_records), top_command        --
-                                            (delete_in_flight)
-Nested classes at one position              top_scan (nested_classes)                    --
-Malformed record                            compare, top_errors (dram_error),            ``malformed_record``
-                                            top_random (random_errors)
-DRAM read error on a record fill            cache (error_fill), axi_read,                ``fill_read_error``, ``fill_error``,
-                                            top_errors (dram_error)                      ``read_error_record``
+                                            (delete_in_flight), top_updates
+                                            (every_opcode_under_traffic,
+                                            case_pair_under_traffic), top_corners
+                                            (delete_during_fill)
+Nested classes at one position              top_scan (nested_classes), top_beats_large   --
+                                            (nested_classes)
+Malformed record                            compare, top_errors (dram_error), top_random ``malformed_record``
+                                            (random_errors), top_random_large
+                                            (random_errors)
+DRAM read error on a record fill            cache (error_fill), axi_read, top_errors     ``fill_read_error``, ``fill_error``,
+                                            (dram_error), top_random_large               ``read_error_record``
+                                            (random_errors)
 =========================================== ============================================ ===========================================
 
 Filters and Bucket Table
@@ -137,9 +208,11 @@ Filter and bucket hashes                    hash, hash_large, window, collector 
 Filter writes and probes on every copy      bloom, bloom_macros, bloom_macros_large      --
 False candidate rate                        filter_accuracy                              --
 Extension-row walk                          tracker (chains_and_limit), top_errors       ``extension_walk``
-                                            (extension_chain), top_random
+                                            (extension_chain), top_random,
+                                            top_random_large (random_errors)
 Chain longer than CHAIN_LIMIT               tracker (chains_and_limit), top_errors       ``chain_limit_error``, ``cause_scan_error``
-                                            (chain_limit), top_random (random_errors)
+                                            (chain_limit), top_random (random_errors),
+                                            top_random_large (random_errors)
 Bucket row written while lookups run        tracker (command_race)                       ``row_write_meets_lookup``
 =========================================== ============================================ ===========================================
 
@@ -153,49 +226,91 @@ and 12).
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
-Every tracker entry in use                  tracker (entries_exhausted)                  ``tracker_full``
-Tracker holds the collector back            collector, top_errors, top_random            ``tracker_backpressure``
-Every reorder slot in use                   collector (slots_held_back), top_random      ``reorder_full``
+Every tracker entry in use                  tracker (entries_exhausted), top_corners     ``tracker_full``
+                                            (tracker_full)
+Tracker holds the collector back            collector, top_errors, top_random,           ``tracker_backpressure``
+                                            top_corners (tracker_full)
+Every reorder slot in use                   collector (slots_held_back), top_random,     ``reorder_full``
+                                            top_corners (reorder_full)
 Bare end mark of a packet without hits      collector (empty_beats)                      ``end_mark``
-Miss merged into an outstanding fill        cache (merged_misses)                        ``miss_merged``
+Miss merged into an outstanding fill        cache (merged_misses), top_corners           ``miss_merged``
+                                            (miss_merged_into_fill)
 Every fill entry in use                     cache (fill_table_full)                      ``fill_table_full``
-Invalidate of a line a tracker entry waits  cache (invalidate_racing_fill),              ``invalidate_waited_line``,
-on, and a delete while a verification of    top_command (delete_in_flight)               ``delete_during_fill``
-the record is in flight
-Invalidate after a fill returned, before    cache (invalidate_at_fill_return)            ``invalidate_returned_fill``
-it is installed
+Invalidate of a line a tracker entry waits  cache (invalidate_racing_fill), top_command  ``invalidate_waited_line``
+on                                          (delete_in_flight), top_corners
+                                            (delete_during_fill)
+DELETE while a fill of the record is        top_command (delete_in_flight), top_corners  ``delete_during_fill``
+outstanding                                 (delete_during_fill)
+Fill outstanding at a DELETE neither        top_corners (delete_during_fill)             --
+installed nor used by later lookups
+Invalidate after a fill returned, before it cache (invalidate_at_fill_return)            ``invalidate_returned_fill``
+is installed
 =========================================== ============================================ ===========================================
 
 Command Ring
 ------------
 
-The table covers the command ring, its opcodes and its failures
-(specification section 8).
+The table covers the command ring, its opcodes, its failures and the update
+sequence of the host (specification sections 8 and 9).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
-NOP, with and without commit                command (descriptor_sequence)                ``done_nop``, ``done_commit``
+NOP, with and without commit                command (descriptor_sequence), top_updates   ``done_nop``, ``done_commit``
+                                            (every_opcode_under_traffic), top_descriptor
+                                            (unused_fields)
 ADD to the home row and with a new          command, top_command, top_errors             ``done_add_home_row``, ``done_add_new_row``
-extension row                               (extension_chain)
-DELETE                                      command, top_command (delete_in_flight)      ``done_delete``
-UNLINK of a slot and of an extension row    command, top_command (unlink_rows)           ``done_unlink_slot``, ``done_unlink_row``
+extension row                               (extension_chain), top_updates
+                                            (every_opcode_under_traffic)
+DELETE                                      command, top_command (delete_in_flight),     ``done_delete``
+                                            top_updates, top_corners
+                                            (delete_during_fill)
+UNLINK of a slot and of an extension row    command, top_command (unlink_rows),          ``done_unlink_slot``, ``done_unlink_row``
+                                            top_updates (every_opcode_under_traffic)
 REBUILD, INSERT and SWAP                    command (swap_waits_for_map), top_command    ``done_rebuild``, ``done_insert``,
                                                                                          ``done_swap``
+NOP, ADD, DELETE and UNLINK under traffic   top_updates (every_opcode_under_traffic,     --
+                                            case_pair_under_traffic), top_command
+                                            (delete_in_flight)
 REBUILD, INSERT and SWAP under traffic      top_command (rebuild_swap_under_traffic,     ``rebuild_under_traffic``,
-                                            add_after_swap)                              ``insert_under_traffic``,
-                                                                                         ``swap_under_traffic``
+                                            add_after_swap), top_updates                 ``insert_under_traffic``,
+                                            (every_opcode_under_traffic)                 ``swap_under_traffic``
+ADD between the INSERTs and the SWAP of a   top_updates (every_opcode_under_traffic)     --
+rebuild
+Rebuild into the filter that an earlier     top_updates (every_opcode_under_traffic)     --
+SWAP left as the spare
 SWAP waits for a packet in progress         command (swap_waits_for_map), top_command    ``swap_waits_for_packet``
                                             (add_after_swap)
+UNLINK after OLDEST_GEN reaches the         top_updates (every_opcode_under_traffic,     --
+generation of the DELETE, with packets in   case_pair_under_traffic)
+flight
 Failure OPCODE, HEAD, GENERATION, FULL,     command (failure_codes)                      ``failed_opcode``, ``failed_head``,
 NOT_FOUND, CLASS and REBUILD                                                             ``failed_generation``, ``failed_full``,
                                                                                          ``failed_not_found``, ``failed_class``,
                                                                                          ``failed_rebuild``
+Failure CLASS on ADD, UNLINK, REBUILD,      top_descriptor (class_checks)                ``failed_class``
+INSERT and SWAP, at the class count and at
+0xFF
 Failure RING_READ                           command (failure_codes), top_command         ``failed_ring_read``, ``ring_read_error``
-                                            (ring_read_error)
-Failure FLAGS and ROW                       none                                         ``failed_flags``, ``failed_row``
+                                            (ring_read_error), top_descriptor
+                                            (code_order)
+Failure FLAGS for flag bits 4 to 7, and for top_descriptor (flag_checks, code_order)     ``failed_flags``
+new row or row unlink on another opcode or
+with row 0xFFFF
+Failure ROW for a row or expected head at   top_descriptor (row_checks, code_order)      ``failed_row``
+or past the extension rows, also one that
+wraps onto a row of the build
+ADD with new row to the last extension row  top_descriptor (row_checks)                  ``done_add_new_row``
+Order of the failure codes when one         top_descriptor (code_order)                  --
+descriptor has several faults
+Failed descriptor leaves RING_CONSUMER,     top_descriptor, top_command                  --
+CUR_GEN, FILTER_MAP and the tables          (refused_generation)
+unchanged and counts in DESCRIPTORS_FAILED
+Reserved bytes and fields that the opcode   top_descriptor (unused_fields)               --
+does not use are ignored
 Restart after a failure                     command (failure_codes), top_command         ``restart_after_failure``,
-                                            (refused_generation, ring_read_error)        ``cause_descriptor_failed``
+                                            (refused_generation, ring_read_error),       ``cause_descriptor_failed``
+                                            top_descriptor
 ENGINE_ENABLE holds the ring                command (disable_and_state)                  --
 Ring index wrap                             command (ring_index_wrap)                    --
 ADD cost                                    add_cost                                     --
@@ -210,11 +325,16 @@ The table covers the register file (specification section 10).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Reset values, access types and strobes      regs (reset_values, read_write_and_strobes)  --
+VERSION reads 0x0100 and ignores whole-word top_registers (version_register)             --
+and single-byte writes, which are answered
+OKAY
 Unmapped address answered with SLVERR       regs (unmapped_slverr)                       ``read_slverr``, ``write_slverr``
 Counter snapshot and 64-bit carry           regs (counter_snapshot, counter_carry)       --
-Counters against the reports                every top-level test through ``finish``      --
-Every interrupt cause and ``irq``           regs (interrupts), top_errors (dram_error)   ``cause_scan_error``,
-                                                                                         ``cause_descriptor_failed``,
+Counters against the reports                every top-level test through ``finish``,     --
+                                            which top_descriptor and top_registers do
+                                            not use
+Every interrupt cause and ``irq``           regs (interrupts), top_errors (dram_error),  ``cause_scan_error``,
+                                            top_descriptor                               ``cause_descriptor_failed``,
                                                                                          ``cause_drain_reached``,
                                                                                          ``cause_protocol_fault``,
                                                                                          ``cause_dram_error``, ``irq_raised``
@@ -233,9 +353,19 @@ Feature                                     Tests                               
 Ports idle in reset                         regs (first_cycle_after_reset), ingress,     --
                                             release, hash (idle_after_reset)
 Reset under traffic                         top_reset (reset_mid_traffic), release       ``reset_under_traffic``
-                                            (reset_mid_traffic)
+                                            (reset_mid_traffic), top_random_large
+                                            (random_resets)
+Reset with the ring part done discards the  top_updates (reset_mid_ring)                 --
+descriptors left and returns the ring
+registers, CUR_GEN, FILTER_MAP and the
+descriptor counters to their reset values
+Initialization sweep clears the bucket rows top_updates (reset_mid_ring)                 --
+and filters written before the reset
 Register write and ring read right after    top_reset (reset_mid_traffic,                --
-reset                                       ring_after_reset)
+reset                                       ring_after_reset), top_updates
+                                            (reset_mid_ring)
+Register read during the initialization     top_registers (version_register)             --
+sweep
 =========================================== ============================================ ===========================================
 
 Timing Figures
@@ -334,20 +464,29 @@ Checker                     Cover point                   Hit when
 Cover Points Not Hit
 ====================
 
-``make coverage`` fails while any cover point is not hit. The table lists the
-points that the registered tests do not reach, with the stimulus that would
-reach them.
+``make coverage`` fails while any cover point is not hit. In the measured run
+(Damson-DPI RTL Coverage, section 5) the points ``failed_flags`` and
+``failed_row`` were not hit, because the command engine did not make the FLAGS
+and ROW checks then. It makes both checks now, and top_descriptor drives both
+points with the stimulus in the table. Their counts have not been measured
+since.
 
 =========================== ======================================================================
 Cover point                 Stimulus
 =========================== ======================================================================
-``failed_flags``            Post, one at a time with a restart between them, a descriptor with a
-                            flag bit of 4 to 7 set, a DELETE with the new row flag, an ADD with
-                            the new row flag and row 0xFFFF, and an ADD with the row unlink
-                            flag. Each must stop the engine with STATUS.ERROR 9 before any of its
-                            effects. The command engine does not make the FLAGS check yet.
-``failed_row``              Post an ADD with row 1,024 (the first number past the extension
-                            rows of the small and large builds) and an UNLINK with row unlink
-                            and an expected head of 1,024. Each must stop the engine with
-                            STATUS.ERROR 10. The command engine does not make the ROW check yet.
+``failed_flags``            top_descriptor (flag_checks) posts, one at a time with a restart
+                            between them, ADD with each flag bit of 4 to 7, NOP with bit 7, new
+                            row on every opcode but ADD and on ADD with row 0xFFFF, row unlink
+                            on every opcode but UNLINK and on UNLINK with row 0xFFFF, and both
+                            flags together on ADD and UNLINK. Each must stop the engine with
+                            STATUS.ERROR 9 before any of its effects. top_descriptor
+                            (code_order) adds FLAGS ahead of GENERATION, CLASS, ROW and
+                            REBUILD.
+``failed_row``              top_descriptor (row_checks) posts ADD, ADD with new row, UNLINK of a
+                            slot and UNLINK with row unlink, each with a row or expected head
+                            out of range: 0x400 (the first number past the extension rows),
+                            0xFFFE, or a number that wraps onto a row of the build. Each must
+                            stop the engine with STATUS.ERROR 10, and ADD with new row to row
+                            0x3FF must complete. top_descriptor (code_order) adds ROW ahead of
+                            HEAD and NOT_FOUND.
 =========================== ======================================================================
