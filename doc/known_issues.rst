@@ -36,6 +36,16 @@ Cover points in generate loops                  Verilator counts the instances o
                                                 property in a generate loop as one point, so the
                                                 comparator's cover points do not tell its two lanes
                                                 apart (``make coverage``)
+Top-level test checks                           Some top-level cases reach their corner without
+                                                asserting it: top_corners checks the reports of
+                                                the full-tracker, merged-miss and full-reorder
+                                                cases but only logs the fill count and the
+                                                stall, top_random_large random_errors only logs
+                                                how many reports carried the scan-error flag,
+                                                and random_resets resets even when no packet is
+                                                in flight after 500 polls. The cover points of
+                                                ``make coverage`` show whether each corner was
+                                                reached
 Extension row ownership                         The command engine checks that a row number
                                                 names a row of the table, not that the row is
                                                 free for a new-row ADD or lies in the bucket's

@@ -187,7 +187,8 @@ async def nested_classes(dut):
         Signature(30, suffix, class_index=3),
         Signature(31, prefix + suffix, nocase=True, class_index=7),
         Signature(32, (prefix + suffix)[-24:], class_index=6),
-        # Same folded key as signature 24, other case, so it must never match
+        # Same folded key as signature 24, other case, so it matches only the
+        # swapped-case payload
         Signature(33, suffix[-6:].swapcase(), class_index=4),
     ]
     env = await start(dut, signatures, latency=FAST_DRAM)
