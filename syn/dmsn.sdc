@@ -16,7 +16,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # the block as its maximum delay and a small hold margin as its minimum
 set port_delay_max 500
 set port_delay_min 50
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set reset_port [get_ports rst_n]
+set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
 
 set_input_delay  -max $port_delay_max -clock clk $data_inputs
 set_input_delay  -min $port_delay_min -clock clk $data_inputs
@@ -26,14 +27,29 @@ set_output_delay -min $port_delay_min -clock clk [all_outputs]
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
-# The reset input only feeds the synchronizer, whose first stage may go
-# metastable by design
-set_false_path -from [get_ports rst_n]
+# At the top, rst_n only feeds the synchronizer, whose first stage may go
+# metastable by design, so every path from it is false. A unit laid out on
+# its own receives the synchronizer's output on rst_n instead, a flop in the
+# clock domain, and times it with the budgets of a data input. The unit
+# layout sets reset_synchronized to 1 (or DMSN_RESET_SYNCHRONIZED in the
+# environment).
+if {![info exists ::reset_synchronized]} {
+  set ::reset_synchronized 0
+  if {[info exists ::env(DMSN_RESET_SYNCHRONIZED)]} {
+    set ::reset_synchronized $::env(DMSN_RESET_SYNCHRONIZED)
+  }
+}
+if {$::reset_synchronized} {
+  set_input_delay -max $port_delay_max -clock clk $reset_port
+  set_input_delay -min $port_delay_min -clock clk $reset_port
+} else {
+  set_false_path -from $reset_port
+}
 
-# Recovery and removal from the reset synchronizer to every flop are left
-# untimed before placement, because the synchronized reset is one unbuffered
-# net until layout builds its tree. The layout flow sets time_reset_paths to 1
-# (or DMSN_TIME_RESET_PATHS in the environment) from clock tree synthesis on.
+# Recovery and removal from the reset to every flop are left untimed before
+# placement, because the reset is one unbuffered net until layout builds its
+# tree. The layout flow sets time_reset_paths to 1 (or DMSN_TIME_RESET_PATHS
+# in the environment) from clock tree synthesis on.
 if {![info exists ::time_reset_paths]} {
   set ::time_reset_paths 0
   if {[info exists ::env(DMSN_TIME_RESET_PATHS)]} {

@@ -14,7 +14,8 @@ SIGNOFF_LINES = {
     "cells": re.compile(r"cells (\d+) macros (\d+) area ([\d.]+)$"),
     "nets": re.compile(r"nets routed (\d+) unrouted (\d+)$"),
     "wiring": re.compile(r"wiring faults (\d+)$"),
-    "corner": re.compile(r"corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$"),
+    "corner": re.compile(r"corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+) "
+                         r"recovery (-?[\d.]+|untimed) removal (-?[\d.]+|untimed)$"),
 }
 
 
@@ -25,7 +26,7 @@ class ReportError(Exception):
 def read_signoff(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
-    figures = {"corners": {}}
+    figures = {"corners": {}, "reset": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line.strip())
@@ -43,6 +44,8 @@ def read_signoff(path):
             figures["wiring"] = int(values[0])
         else:
             figures["corners"][values[0]] = (float(values[1]), float(values[2]))
+            figures["reset"][values[0]] = tuple(None if value == "untimed" else float(value)
+                                                for value in values[3:])
     for key in ("cells", "routed", "wiring"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} line")
@@ -88,9 +91,33 @@ def misses(figures):
             found.append(f"setup {corner}")
         if hold < 0:
             found.append(f"hold {corner}")
+    for corner, slacks in figures["reset"].items():
+        for check, slack in zip(("recovery", "removal"), slacks):
+            if slack is None:
+                found.append(f"{check} {corner} untimed")
+            elif slack < 0:
+                found.append(f"{check} {corner}")
     if figures["equivalence"]:
         found.append("equivalence")
     return found
+
+
+def print_reset(results):
+    # Recovery and removal of the asynchronous reset pins, also counted in the
+    # setup and hold columns above
+    header = (f"{'Unit':<10} {'WC recovery':>12} {'WC removal':>11} "
+              f"{'BC recovery':>12} {'BC removal':>11}")
+    print()
+    print(header)
+    print("-" * len(header))
+    rows = {unit: [figures["reset"][corner][check] for corner in CORNERS for check in (0, 1)]
+            for unit, figures in results.items()}
+    timed = [row for row in rows.values() if None not in row]
+    if timed:
+        rows["all"] = [min(column) for column in zip(*timed)]
+    for unit, row in rows.items():
+        cells = ["untimed" if slack is None else f"{slack:.1f}" for slack in row]
+        print(f"{unit:<10} {cells[0]:>12} {cells[1]:>11} {cells[2]:>12} {cells[3]:>11}")
 
 
 def main():
@@ -134,12 +161,15 @@ def main():
               f"{total['routed']:>7} {total['unrouted'] + total['wiring']:>4} {total['drc']:>4} "
               f"{worst[0]:>9.1f} {worst[1]:>8.1f} {worst[2]:>9.1f} {worst[3]:>8.1f} "
               f"{passed:>3}/{len(results)}")
+    if results:
+        print_reset(results)
     print("Slack in ps; Open counts unrouted nets and wiring faults.")
 
     if failed:
         print("FAILED: " + ", ".join(failed))
         return 1
-    print("PASSED: every unit routed without DRC, slack met at both corners, equivalent")
+    print("PASSED: every unit routed without DRC, slack and reset timing met at both corners, "
+          "equivalent")
     return 0
 
 

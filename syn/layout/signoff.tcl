@@ -54,10 +54,22 @@ puts $report "wiring faults [check_wiring]"
 # ----------------------------------------------------------------------------
 # Slack per corner
 # ----------------------------------------------------------------------------
+# Recovery and removal are the checks of the asynchronous path group. A corner
+# with no path in it has the reset untimed, which the layout report refuses.
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
-  puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
+  set reset {}
+  foreach delay {max min} {
+    set paths [find_timing_paths -path_group asynchronous -corner $corner -path_delay $delay]
+    if {[llength $paths]} {
+      lappend reset [format %.1f [get_property [lindex $paths 0] slack]]
+    } else {
+      lappend reset untimed
+    }
+  }
+  puts $report [format "corner %s setup %.1f hold %.1f recovery %s removal %s" \
+    $corner $setup $hold {*}$reset]
 }
 
 close $report
