@@ -17,10 +17,6 @@ PNR_DIR         := $(BUILD_DIR)/pnr
 LAYOUT_NETLIST  ?= $(BUILD_DIR)/synth/layout/dmsn_top_layout.v
 LAYOUT_SYNTH    ?= synth-layout
 
-SYNTH_SCRIPT    ?= tools/synth.tcl
-SYNTH_SDC       ?= syn/dmsn.sdc
-SYNTH_THREADS   ?= 3
-
 FLOW_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Gate-level simulation with the cell models' timing left out
@@ -46,6 +42,9 @@ pnr-report:
 # ----------------------------------------------------------------------------
 # The flow is handed the netlist as its synthesis result, and make is told
 # with -o that the result is current so that no stage is redone from RTL.
+# A unit's rst_n carries the synchronized reset, which the constraints then
+# time as a data input.
+pnr-%: export DMSN_RESET_SYNCHRONIZED := 1
 pnr-%:
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base
