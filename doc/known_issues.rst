@@ -65,7 +65,7 @@ Memory limit                                    Synthesis builds arrays of up to
                                                 in flops. Another array of 4,097 to 8,192 bits
                                                 that does not use a RAM wrapper would also
                                                 become flops without stopping the run
-Layout by unit                                  The layout build synthesizes to about 260,000
+Layout by unit                                  The layout build synthesizes to about 255,000
                                                 cells, so its 13 units are laid out apart and
                                                 the wiring between them and the reset
                                                 synchronizer are not laid out. Each unit's
@@ -74,11 +74,13 @@ Layout by unit                                  The layout build synthesizes to 
                                                 not with its neighbours' paths. The Bloom and
                                                 history units are laid out whole at over
                                                 40,000 cells each (``make pnr``)
-Reset timing of the units                       A unit's ``rst_n`` carries the synchronized
-                                                reset, and the constraints take every path
-                                                from the ``rst_n`` port out of timing, so
-                                                recovery and removal are not timed in the unit
-                                                layouts (``make pnr``)
+Reset budget of the units                       A unit's ``rst_n`` is timed as an input
+                                                launched at the ideal clock edge with the data
+                                                port budgets. The synchronizer's own clock
+                                                latency is not counted, so removal is met by
+                                                delay buffers that hold repair adds on the
+                                                reset net of each unit, and the real reset
+                                                tree of the top is not timed (``make pnr``)
 Gate-level coverage                             The gate-level scan test and reset check run on
                                                 the synthesized netlist of the whole build. The
                                                 routed unit netlists are covered by the

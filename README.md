@@ -54,12 +54,14 @@ updates.
 | layout | 4              | 16    | 8               | 16             | rtl/dmsn_layout.f  | dmsn_top_layout   |
 
 The layout build is a reduced size of the same RTL for place-and-route
-trials. It still synthesizes to about 260,000 cells, so `make pnr` lays it
+trials. It still synthesizes to about 255,000 cells, so `make pnr` lays it
 out unit by unit (its 13 units below `dmsn_top`), each from the same layout
 settings (`syn/layout/config.mk`) and the same constraints as synthesis
 (`syn/dmsn.sdc`), at 400 MHz and at the slow (WC) and fast (BC) corners of
-the ASAP7 platform. The gate-level checks run on the netlist of the whole
-build.
+the ASAP7 platform. A unit's `rst_n` carries the synchronized reset and is
+timed as a synchronous input, so recovery and removal are checked in every
+unit from clock tree synthesis on. The gate-level checks run on the netlist
+of the whole build.
 
 ## Build and test
 
@@ -106,11 +108,13 @@ latest run on this repository. Targets are those of the requirements.
 | Tracker and release properties | proved | 2 proved, 15 bounded at 14 to 24 cycles | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
 | Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +18 / +38 ps | `make synth` |
-| Layout build laid out by unit: standard cells, macros, area with macros | none set | 367,571 cells, 44 macros, 60,378 um2 | `make pnr` |
-| Nets routed, nets left open | every net routed | 376,791 routed, 0 open | `make pnr` |
+| Layout build laid out by unit: standard cells, macros, area with macros | none set | 364,240 cells, 44 macros, 59,969 um2 | `make pnr` |
+| Nets routed, nets left open | every net routed | 373,464 routed, 0 open | `make pnr` |
 | Router DRC violations | 0 | 0 | `make pnr` |
-| Worst setup slack at 400 MHz, WC / BC | >= 0 | 574.0 / 1315.5 ps | `make pnr` |
-| Worst hold slack, WC / BC | >= 0 | 12.4 / 7.2 ps | `make pnr` |
+| Worst setup slack at 400 MHz, WC / BC | >= 0 | 701.7 / 1307.9 ps | `make pnr` |
+| Worst hold slack, WC / BC | >= 0 | 13.9 / 5.1 ps | `make pnr` |
+| Worst reset recovery slack, WC / BC | >= 0 | 895.6 / 1467.4 ps | `make pnr` |
+| Worst reset removal slack, WC / BC | >= 0 | 20.3 / 29.2 ps | `make pnr` |
 | Routed units proved equal to their RTL | every unit, exit 0 | 13 of 13 | `make pnr` |
 | Directed scan on the synthesized netlist, reports checked | pass | pass | `make gate` (run by `make pnr`) |
 | Control outputs known after reset from X, synthesized netlist | every one | all 10 in each of the 200 cycles after reset | `make gate` (run by `make pnr`) |
@@ -126,7 +130,7 @@ macros.
 |--------|---------|--------------------------|---------|-------------------|-----------------|------------------|-------------|
 | large  | 863,176 | 124,528                  | 146,254 | 4,397             | 0               | +18              | `make synth` |
 | small  | 351,512 | 50,997                   | 65,854  | 1,704             | 0               | +38              | `make synth` |
-| layout | 255,377 | 41,043                   | 73,383  | 44                | 0               | +91              | `make synth-layout` |
+| layout | 254,877 | 41,003                   | 73,433  | 44                | 0               | +82              | `make synth-layout` (run by `make pnr`) |
 
 The known issues and weaknesses are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
