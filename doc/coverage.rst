@@ -158,15 +158,10 @@ Cover points are never excluded.
 Measured Figures
 ================
 
-The figures below were measured with ``make coverage JOBS=3`` on 8 cores
-shared with other jobs (load average 7 to 15). All 39 tests registered at the
-time were built and run on Verilator from a random start and all passed: 30
-unit tests and 9 top-level tests (top_scan, top_errors, top_reset,
-top_command, top_random, top_figures, top_line_rate_large, top_figures_large
-and top_line_rate_long_large). No model failed to build. The six top-level
-tests registered since (top_descriptor, top_registers, top_updates,
-top_random_large, top_beats_large and top_corners) were not in this run, and
-the figures below do not include them.
+The figures below were measured with ``make coverage JOBS=5`` on 8 cores
+shared with other jobs. All 45 registered tests were built and run on
+Verilator from a random start and all passed: 30 unit tests and 15 top-level
+tests. No model failed to build.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -174,17 +169,16 @@ are 100% for lines and branches except in the units named below it.
 ============ ========= ========
 Figure       Points    Measured
 ============ ========= ========
-Line         559/562   99.5%
-Branch       907/910   99.7%
-Cover points 75/77     --
+Line         562/565   99.5%
+Branch       909/912   99.7%
+Cover points 77/77     --
 ============ ========= ========
 
-The run ended with the line below and exit status 1, because two cover
-points are not hit.
+The run ended with the line below and exit status 0.
 
 ::
 
-  COVERAGE line=99.5% branch=99.7% covers=75/77 target=90%
+  COVERAGE line=99.5% branch=99.7% covers=77/77 target=90%
 
 The points not hit are the default arms of two case statements in
 ``dmsn_command.sv`` (lines 459 and 582) and of one in
@@ -192,11 +186,7 @@ The points not hit are the default arms of two case statements in
 ``dmsn_flow_context.sv`` (line 72). The exclusions removed 15 points: 10 in
 ``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
 ``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``. The layout top
-level was excluded whole. The cover points not hit are ``failed_flags`` and
-``failed_row`` of the command engine, whose descriptor checks were not in the
-RTL at the time. The command engine makes both checks now, and top_descriptor
-drives both points (Damson-DPI Test Plan, section 3).
+level was excluded whole.
 
-Built from scratch, the run took 1,941 s. With the models that a later
-change left alone kept from that run, it took 1,125 s. The longest test, top_figures, took
-437 s in that run and 312 s in the first.
+Built from scratch, the run took 1,480 s. The longest tests were top_figures
+(351 s) and top_random (306 s).

@@ -9,6 +9,8 @@ through a record cache. Matches are found across TCP segment boundaries, and
 signatures are added and deleted without a pause through generation-numbered
 updates.
 
+This is release 1.0 of the block, and its VERSION register reads 0x0100.
+
 ## Block diagram
 
 ```
@@ -66,9 +68,14 @@ of the whole build.
 
 ## Build and test
 
-The test command is `make lint elab test mutants formal coverage`, which is what continuous
-integration runs (`.ci/run`). Python packages are listed in
-`dv/requirements.txt`.
+The test command is `make lint elab test mutants formal coverage`, which is
+what continuous integration runs (`.ci/run`). Python packages are listed in
+`dv/requirements.txt`. Most random and directed top-level tests run on the
+small build. The large build runs the line-rate, latency and adversarial
+figures, a fixed-seed random regression with errors and resets under traffic
+(`top_random_large`) and the beat-width corner cases (`top_beats_large`). The
+test plan, with the tests and cover points of every feature, is
+[doc/test_plan.rst](doc/test_plan.rst).
 
 | Target       | What it does                                                           |
 |--------------|------------------------------------------------------------------------|
@@ -105,7 +112,7 @@ latest run on this repository. Targets are those of the requirements.
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Engine cycles per ADD | <= 32 | 20 max, 14.6 mean | `make test-add_cost` |
 | Line and branch coverage | >= 90% | 99.5% / 99.7% | `make coverage` |
-| Cover points of the test plan hit | all | 75 of 77 | `make coverage` |
+| Cover points of the test plan hit | all | 77 of 77 | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
