@@ -5,13 +5,13 @@
 BUILD_DIR ?= ../build/formal
 JOBS      ?= $(shell nproc)
 
-TRACKER_TASKS := ownership lookups matches progress reach
-RELEASE_TASKS := slots reports beats report_slot capture_order progress reach
+TRACKER_TASKS := ownership lookups matches progress progress_reach reach
+RELEASE_TASKS := slots reports beats report_slot capture_order progress progress_reach reach
 
 # Longest runs first, so the job slots fill evenly
 RUNS := tracker_lookups tracker_matches tracker_ownership release_report_slot release_reach \
         tracker_reach release_beats release_progress release_capture_order release_slots \
-        release_reports tracker_progress
+        release_reports release_progress_reach tracker_progress tracker_progress_reach
 
 .PHONY: all runs summary
 all:

@@ -8,8 +8,9 @@ reports induction
 beats induction
 report_slot proved single
 capture_order proved single
-progress single
-reach
+progress progress_form single
+progress_reach progress_form cover
+reach cover
 
 [options]
 timeout 600
@@ -18,18 +19,19 @@ induction: depth 2
 proved: mode prove
 progress: mode bmc
 progress: depth 24
-reach: mode cover
+cover: mode cover
 reach: depth 20
+progress_reach: depth 20
 
 [engines]
 induction: smtbmc bitwuzla
 proved: abc pdr
 progress: smtbmc bitwuzla
-reach: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-~progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL --top dmsn_release_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_reorder.sv dmsn_egress.sv dmsn_release.sv dmsn_release_formal.sv dmsn_release_harness.sv
-progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --top dmsn_release_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_reorder.sv dmsn_egress.sv dmsn_release.sv dmsn_release_formal.sv dmsn_release_harness.sv
+~progress_form: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL --top dmsn_release_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_reorder.sv dmsn_egress.sv dmsn_release.sv dmsn_release_formal.sv dmsn_release_harness.sv
+progress_form: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --top dmsn_release_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_reorder.sv dmsn_egress.sv dmsn_release.sv dmsn_release_formal.sv dmsn_release_harness.sv
 prep -top dmsn_release_harness -flatten
 
 # Slot properties with the invariants that close their induction. The
@@ -47,9 +49,10 @@ single: delete c:release_invariant_*
 report_slot: delete c:u_formal.release_* c:u_formal.release_report_slot %d
 capture_order: delete c:u_formal.release_* c:u_formal.release_capture_order %d
 progress: delete c:u_formal.release_* c:u_formal.release_*_progress %d
-~reach: chformal -cover -remove
+~cover: chformal -cover -remove
 reach: chformal -assert2assume c:release_invariant_* c:u_formal.release_invariant_*
-reach: chformal -assert -remove
+progress_reach: delete c:cover_*
+cover: chformal -assert -remove
 opt_clean
 
 [files]

@@ -639,6 +639,8 @@ module dmsn_release_formal
 `ifdef DMSN_FORMAL_PROGRESS
       release_retire_progress : assert (retire_age_q < RETIRE_LIMIT);
       release_report_progress : assert (report_age_q < REPORT_LIMIT);
+      cover_progress_retire : cover ((retire_age_q != '0) && head_pop);
+      cover_progress_report : cover ((report_age_q != '0) && out_pop && m_axis_tlast);
 `endif
     end
   end

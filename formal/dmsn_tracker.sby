@@ -6,8 +6,9 @@
 ownership induction
 lookups induction
 matches induction
-progress
-reach
+progress progress_form
+progress_reach progress_form cover
+reach cover
 
 [options]
 timeout 600
@@ -15,17 +16,18 @@ induction: mode prove
 induction: depth 2
 progress: mode bmc
 progress: depth 24
-reach: mode cover
+cover: mode cover
 reach: depth 16
+progress_reach: depth 16
 
 [engines]
 induction: smtbmc bitwuzla
 progress: abc bmc3
-reach: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-~progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL --top dmsn_tracker_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_ram_2r1w.sv dmsn_tracker_entries.sv dmsn_tracker.sv dmsn_tracker_formal.sv dmsn_tracker_harness.sv
-progress: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --top dmsn_tracker_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_ram_2r1w.sv dmsn_tracker_entries.sv dmsn_tracker.sv dmsn_tracker_formal.sv dmsn_tracker_harness.sv
+~progress_form: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL --top dmsn_tracker_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_ram_2r1w.sv dmsn_tracker_entries.sv dmsn_tracker.sv dmsn_tracker_formal.sv dmsn_tracker_harness.sv
+progress_form: read_slang -D DMSN_BUILD_LAYOUT -D FORMAL -D DMSN_FORMAL_PROGRESS --top dmsn_tracker_harness dmsn_pkg.sv dmsn_hash_pkg.sv dmsn_fifo.sv dmsn_ram_1r1w.sv dmsn_ram_2r1w.sv dmsn_tracker_entries.sv dmsn_tracker.sv dmsn_tracker_formal.sv dmsn_tracker_harness.sv
 prep -top dmsn_tracker_harness -flatten
 
 # Sweep length, bucket rows and stored signature IDs left free
@@ -45,9 +47,10 @@ matches: delete c:u_formal.tracker_* c:u_formal.tracker_entry_write %d
 matches: chformal -assert2assume c:tracker_invariant_* c:tracker_invariant_matches %d
 progress: delete c:u_formal.tracker_* c:u_formal.tracker_progress %d
 progress: delete c:tracker_invariant_*
-~reach: chformal -cover -remove
+~cover: chformal -cover -remove
 reach: chformal -assert2assume c:tracker_invariant_*
-reach: chformal -assert -remove
+progress_reach: delete c:cover_*
+cover: chformal -assert -remove
 opt_clean
 
 [files]

@@ -229,6 +229,8 @@ module dmsn_tracker_formal
       tracker_lookup_owned : assert (lookup_ok == 2'b11);
 `ifdef DMSN_FORMAL_PROGRESS
       tracker_progress : assert (age_q < AGE_BITS'(PROGRESS_BOUND));
+      cover_progress_write :
+      cover ((age_q != '0) && tracker_release_valid && (write_slot == watched_slot));
 `endif
     end
   end
