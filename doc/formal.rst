@@ -19,7 +19,9 @@ Every safety property of both units is proved for every depth, 13 of them
 by k-induction and two by ``pdr``. Induction closes because strengthening
 invariants, which are properties in their own right, tie the ghost state to
 the unit's queues, pipelines, entry states, report slots and output queue.
-The progress properties are bounded.
+The three progress properties are bounded at 24 cycles, because abc ``pdr``
+does not close them in the time a task may take and the invariants that
+k-induction needs have not been written (section Limits).
 
 Files
 =====
@@ -349,7 +351,11 @@ A cover task per unit shows that the runs reach the behaviour they check. The
 table gives the cover statements, which sit in the harnesses. The cover tasks
 take the invariants as assumptions, so the covers also show that the
 invariants assumed by the ``lookups``, ``matches``, ``reports`` and ``beats``
-tasks leave that behaviour reachable.
+tasks leave that behaviour reachable. A second cover task per unit
+(``progress_reach``) reads the progress harness and shows that each progress
+obligation is raised and met after a wait, so the progress properties are not
+vacuous. Its covers sit in the checkers and exist only under ``FORMAL`` and
+``DMSN_FORMAL_PROGRESS``.
 
 =============================== ========================================== =========
 Cover                           Event                                      Unit
@@ -367,10 +373,18 @@ Cover                           Event                                      Unit
 ``cover_payload_sent``          Payload beat sent
 ``cover_write_at_retire``       Reorder write in a cycle that returns a
                                 slot credit
+``cover_progress_write``        Reorder write of the watched slot after it Tracker,
+                                waited at least one cycle                  progress
+``cover_progress_retire``       Retire of a head slot that waited at least Release,
+                                one cycle                                  progress
+``cover_progress_report``       Last report beat sent while a report had
+                                been owed for at least one cycle
 =============================== ========================================== =========
 
 Every cover statement was reached, within 16 cycles for the tracker and 20
-cycles for release.
+cycles for release. The progress covers were reached in cycle 6
+(``cover_progress_write``), 5 (``cover_progress_retire``) and 15
+(``cover_progress_report``).
 
 Running
 =======
@@ -382,26 +396,28 @@ counterexample or ends undecided fails. The work folders, logs and any
 counterexample trace (``engine_0/trace.vcd``, or ``trace_induct.vcd`` for a
 failed induction step) are left in ``build/formal``. The table gives the
 times of one run of ``make formal JOBS=3`` on an 8-core machine shared with
-other jobs (load average near 11). The whole target took 364 s of wall time.
-With ``JOBS=8`` every task runs at once, so the longest task, the tracker's
-cover run, sets the wall time. No run with ``JOBS=8`` was made.
+other jobs (load average from 4 to 7). The whole target took 236 s of wall
+time. With ``JOBS=8`` every task runs at once, so the longest task, the
+tracker's cover run, sets the wall time. No run with ``JOBS=8`` was made.
 
-========================= ============ ====== ========
-Task                      Kind         Result Time (s)
-========================= ============ ====== ========
-``tracker_ownership``     induction    pass         71
-``tracker_lookups``       induction    pass        113
-``tracker_matches``       induction    pass         84
-``tracker_progress``      bmc, 24      pass         18
-``tracker_reach``         cover, 16    pass        262
-``release_slots``         induction    pass         34
-``release_reports``       induction    pass         26
-``release_beats``         induction    pass         93
-``release_report_slot``   pdr          pass         28
-``release_capture_order`` pdr          pass         19
-``release_progress``      bmc, 24      pass         41
-``release_reach``         cover, 20    pass        121
-========================= ============ ====== ========
+============================ ============ ====== ========
+Task                         Kind         Result Time (s)
+============================ ============ ====== ========
+``tracker_ownership``        induction    pass         47
+``tracker_lookups``          induction    pass         74
+``tracker_matches``          induction    pass         51
+``tracker_progress``         bmc, 24      pass          9
+``tracker_progress_reach``   cover, 16    pass          7
+``tracker_reach``            cover, 16    pass        176
+``release_slots``            induction    pass         16
+``release_reports``          induction    pass         13
+``release_beats``            induction    pass         56
+``release_report_slot``      pdr          pass         10
+``release_capture_order``    pdr          pass         11
+``release_progress``         bmc, 24      pass         24
+``release_progress_reach``   cover, 20    pass         28
+``release_reach``            cover, 20    pass         85
+============================ ============ ====== ========
 
 Simulation
 ==========
@@ -446,16 +462,30 @@ the proofs.
 Limits
 ======
 
-The progress properties stay bounded by design. Their depth of 24 cycles
-does not cover the longest life of a slot or of an entry. It covers the life
-of slots accepted in the first few cycles after reset with the neighbour
-timing of the progress harnesses, but not a slot accepted while all 8
-tracker entries and all 16 reorder slots are in use. At the layout size a
-slot issued in cycle 1 is written no earlier than cycle 2 and retires no
-earlier than cycle 4, and its credit returns in cycle 5, so the 17th slot,
-the first to reuse a reorder slot, is issued no earlier than cycle 17 and
-the release run reaches a reused slot only in its last cycles. The bounds
-are therefore not worst-case latencies.
+The progress properties are bounded, and their bounds are not worst-case
+latencies. Their depth of 24 cycles does not cover the longest life of a
+slot or of an entry. It covers the life of slots accepted in the first few
+cycles after reset with the neighbour timing of the progress harnesses, but
+not a slot accepted while all 8 tracker entries and all 16 reorder slots
+are in use. At the layout size a slot issued in cycle 1 is written no
+earlier than cycle 2 and retires no earlier than cycle 4, and its credit
+returns in cycle 5, so the 17th slot, the first to reuse a reorder slot, is
+issued no earlier than cycle 17 and the release run reaches a reused slot
+only in its last cycles.
+
+Each progress property was also run with abc ``pdr`` in a task of its own on
+the progress harness, with no invariants added. None of the runs ended. The
+tracker run reached frame 23 and the retire run frame 19 in 6 minutes, and
+the report run reached frame 28 in 7 minutes, without a proof or a
+counterexample, and the runs were stopped there. Such runs are far longer
+than a task of ``make formal`` may take. A proof by k-induction needs
+invariants that tie each waiting counter to the unit's state. For the tracker
+these name the stage, queue or entry that holds the watched slot and the
+answers and frees owed by the fixed-latency neighbours. For release they name
+the fetch pointer, the prefetch queue, the report slots waiting for egress
+and the state of egress and the output queue. These invariants have not been
+written, so it is not known whether the bounds of 20, 16 and 24 cycles hold
+beyond 24 cycles from reset.
 
 The invariants read the context RAM, the slot RAM, the queues and the
 pipelines by hierarchical name, and the copies of the queue, slot and beat

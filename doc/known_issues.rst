@@ -29,9 +29,13 @@ Latency margin                                  The all-hit latency figure is 47
 Formal depth                                    The three progress properties are bounded at
                                                 24 cycles from reset, which reaches a reused
                                                 reorder slot only in its last cycles, so their
-                                                bounds are not worst-case latencies. The 15
+                                                bounds are not worst-case latencies. Runs of
+                                                abc pdr on them were stopped undecided after
+                                                6 to 7 minutes, and the invariants needed for
+                                                k-induction have not been written. The 15
                                                 safety properties are proved for every depth
-                                                (``make formal``)
+                                                (``make formal``, Damson-DPI Formal
+                                                Verification, section Limits)
 Cover points in generate loops                  Verilator counts the instances of a cover
                                                 property in a generate loop as one point, so the
                                                 comparator's cover points do not tell its two lanes

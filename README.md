@@ -114,7 +114,7 @@ latest run on this repository. Targets are those of the requirements.
 | Line and branch coverage | >= 90% | 99.5% / 99.7% | `make coverage` |
 | Cover points of the test plan hit | all | 77 of 77 | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
-| Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles | `make formal` |
+| Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
 | Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +18 / +38 ps | `make synth` |
 | Layout build laid out by unit: standard cells, macros, area with macros | none set | 364,240 cells, 44 macros, 59,969 um2 | `make pnr` |
