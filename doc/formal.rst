@@ -478,14 +478,25 @@ the progress harness, with no invariants added. None of the runs ended. The
 tracker run reached frame 23 and the retire run frame 19 in 6 minutes, and
 the report run reached frame 28 in 7 minutes, without a proof or a
 counterexample, and the runs were stopped there. Such runs are far longer
-than a task of ``make formal`` may take. A proof by k-induction needs
-invariants that tie each waiting counter to the unit's state. For the tracker
-these name the stage, queue or entry that holds the watched slot and the
-answers and frees owed by the fixed-latency neighbours. For release they name
-the fetch pointer, the prefetch queue, the report slots waiting for egress
-and the state of egress and the output queue. These invariants have not been
-written, so it is not known whether the bounds of 20, 16 and 24 cycles hold
-beyond 24 cycles from reset.
+than a task of ``make formal`` may take.
+
+The release progress harness only narrows the contracts of the release
+harness, so every release invariant and safety property holds in it and can
+be taken as an assumption. With all of them assumed, k-induction at depth 26
+(Bitwuzla) still failed in its induction step for both release progress
+properties after about 5 minutes each, and ``pdr`` on the retire property
+reached only frame 9 in 5 minutes. The failing induction traces were not
+examined further. The tracker progress harness drops the contract that
+lookups of an entry wait in the cache while it holds 6, so the tracker
+invariants, which are proved under that contract, cannot be assumed there.
+
+A proof by k-induction needs invariants that tie each waiting counter to the
+unit's state. For the tracker these name the stage, queue or entry that
+holds the watched slot and the answers and frees owed by the fixed-latency
+neighbours. For release they name the fetch pointer, the prefetch queue, the
+report slots waiting for egress and the state of egress and the output
+queue. These invariants have not been written, so it is not known whether
+the bounds of 20, 16 and 24 cycles hold beyond 24 cycles from reset.
 
 The invariants read the context RAM, the slot RAM, the queues and the
 pipelines by hierarchical name, and the copies of the queue, slot and beat
