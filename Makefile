@@ -68,7 +68,7 @@ clean:
 # ----------------------------------------------------------------------------
 .PHONY: coverage
 coverage:
-	@python3 scripts/coverage.py --jobs $(JOBS) $(if $(ONLY),--only "$(ONLY)") $(foreach t,$(TESTS),\
+	@BUILD_DIR=$(BUILD_DIR) python3 scripts/coverage.py --jobs $(JOBS) $(if $(ONLY),--only "$(ONLY)") $(foreach t,$(TESTS),\
 	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1))
 
 # ----------------------------------------------------------------------------

@@ -22,9 +22,12 @@ import time
 import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-OUT = pathlib.Path("build/coverage")
+OUT = pathlib.Path(os.environ.get("BUILD_DIR") or "build") / "coverage"
 RTL_EXCLUDED = ("rtl/checkers/*", "rtl/dmsn_hash_pkg.sv")
 CHECKERS = "rtl/checkers/*.sv"
+EXCLUSIONS = pathlib.Path("dv/coverage/exclusions.txt")
+KNOWN = pathlib.Path("dv/known_failing.txt")
+HEADER = "# SystemC::Coverage-3"
 
 # Assertion failures must not stop the run, so the error limit is raised and
 # the errors are counted from the log after the test. The model starts from
@@ -47,23 +50,10 @@ class Test:
     seconds: float = 0.0
     coverage: pathlib.Path | None = None
 
-
-@dataclasses.dataclass
-class Build:
-    top: str
-    files: str
-    folder: pathlib.Path
-    tests: list = dataclasses.field(default_factory=list)
-    ok: bool = False
-    detail: str = ""
-    seconds: float = 0.0
-
-
-def parse_test(text):
-    fields = text.split(":")
-    if len(fields) != 6 or not all(fields[:5]):
-        raise SystemExit(f"bad test description {text!r}")
-    return Test(*fields[:5], int(fields[5] or 1))
+    @property
+    def model(self):
+        slug = re.sub(r"[^A-Za-z0-9]+", "_", pathlib.Path(self.files).with_suffix("").as_posix())
+        return OUT / "build" / f"{self.top}-{slug}"
 
 
 def sources(filelist, found=None):
@@ -82,31 +72,35 @@ def is_rtl(name):
     return name.startswith("rtl/") and not any(fnmatch.fnmatch(name, p) for p in RTL_EXCLUDED)
 
 
-def tool(command, **options):
-    return subprocess.run(command, check=True, capture_output=True, text=True, **options).stdout
+def tool(*command):
+    return subprocess.run(command, check=True, capture_output=True, text=True).stdout
+
+
+def cocotb_config(option):
+    return tool("cocotb-config", option).strip()
 
 
 # ============================================================================
 # Build and run
 # ============================================================================
 
-def build_model(build, jobserver):
-    start = time.monotonic()
-    obj = build.folder / "obj"
-    libs = tool(["cocotb-config", "--lib-dir"]).strip()
-    share = pathlib.Path(tool(["cocotb-config", "--share"]).strip())
-    verilate = ["verilator", "-cc", "--exe", "-Mdir", str(obj), "--top-module", build.top,
-                "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", build.top,
+def build_model(test, jobserver):
+    """Build the model of a test's toplevel and file list, and return the error."""
+    obj = test.model / "obj"
+    libs = cocotb_config("--lib-dir")
+    share = pathlib.Path(cocotb_config("--share"))
+    verilate = ["verilator", "-cc", "--exe", "-Mdir", str(obj), "--top-module", test.top,
+                "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", test.top,
                 "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
                 *VERILATOR_ARGS, str(share / "lib" / "verilator" / "verilator.cpp"),
-                "-F", build.files]
+                "-F", test.files]
     # At -Os the larger units took minutes per file to compile, and at -O0 the
     # top-level tests ran over ten times slower
     compile_model = ["make", "-C", str(obj), "-f", "Vtop.mk", "OPT_FAST=-O1"]
 
     # Objects are kept between runs, but only for the same options
-    build.folder.mkdir(parents=True, exist_ok=True)
-    options = build.folder / "options.txt"
+    test.model.mkdir(parents=True, exist_ok=True)
+    options = test.model / "options.txt"
     recipe = "\n".join(" ".join(command) for command in (verilate, compile_model)) + "\n"
     if not options.exists() or options.read_text() != recipe:
         shutil.rmtree(obj, ignore_errors=True)
@@ -114,7 +108,7 @@ def build_model(build, jobserver):
 
     # All compiles share one pool of job slots
     env = dict(os.environ, MAKEFLAGS=f"-j --jobserver-auth={jobserver[0]},{jobserver[1]}")
-    log = build.folder / "build.log"
+    log = test.model / "build.log"
     with open(log, "w") as stream:
         for command in (verilate, compile_model):
             stream.write(" ".join(command) + "\n")
@@ -124,23 +118,19 @@ def build_model(build, jobserver):
             if status:
                 errors = [line for line in log.read_text(errors="replace").splitlines()
                           if "%Error" in line or "error:" in line]
-                build.detail = errors[0].strip() if errors else f"{command[0]} exited {status}"
-                break
-        else:
-            build.ok = True
-    build.seconds = time.monotonic() - start
-    return build
+                return errors[0].strip() if errors else f"{command[0]} exited {status}"
+    return ""
 
 
-def run_test(test, build, timeout, known):
+def run_test(test, timeout, known):
     start = time.monotonic()
     folder = OUT / "run" / test.name
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     env = dict(os.environ,
-               PYGPI_PYTHON_BIN=tool(["cocotb-config", "--python-bin"]).strip(),
-               GPI_USERS=tool(["cocotb-config", "--libpython"]).strip() + ";"
-               + tool(["cocotb-config", "--pygpi-entry-point"]).strip(),
+               PYGPI_PYTHON_BIN=cocotb_config("--python-bin"),
+               GPI_USERS=cocotb_config("--libpython") + ";"
+               + cocotb_config("--pygpi-entry-point"),
                COCOTB_TEST_MODULES=test.module, COCOTB_TOPLEVEL=test.top,
                COCOTB_RESULTS_FILE=str(ROOT / folder / "results.xml"),
                COCOTB_RANDOM_SEED=str(test.seed), COCOTB_TRUST_INERTIAL_WRITES="1",
@@ -148,7 +138,7 @@ def run_test(test, build, timeout, known):
                PYTHONPATH=os.pathsep.join(filter(None, [
                    str(ROOT / test.test_dir), str(ROOT / "dv" / "lib"),
                    os.environ.get("PYTHONPATH")])))
-    command = [str(ROOT / build.folder / "obj" / build.top), f"+verilator+seed+{test.seed}",
+    command = [str(ROOT / test.model / "obj" / test.top), f"+verilator+seed+{test.seed}",
                *RUN_ARGS]
     with open(folder / "sim.log", "w") as stream:
         try:
@@ -165,16 +155,19 @@ def run_test(test, build, timeout, known):
 def judge(test, folder, known):
     """Set the result from the results file and the assertion errors."""
     failures, listed, cases = [], [], 0
-    if (folder / "results.xml").exists():
-        for case in ElementTree.parse(folder / "results.xml").getroot().iter("testcase"):
-            cases += 1
-            name = f"{case.get('classname')}.{case.get('name')}"
-            if case.find("failure") is not None or case.find("error") is not None:
-                (listed if name in known else failures).append(name)
-            elif case.find("skipped") is not None:
-                failures.append(f"{name} skipped")
-    log = (folder / "sim.log").read_text(errors="replace").splitlines()
-    errors = [line.strip() for line in log if "%Error" in line]
+    try:
+        root = ElementTree.parse(folder / "results.xml").getroot()
+    except (OSError, ElementTree.ParseError):
+        root = ElementTree.Element("testsuites")
+    for case in root.iter("testcase"):
+        cases += 1
+        name = f"{case.get('classname')}.{case.get('name')}"
+        if case.find("failure") is not None or case.find("error") is not None:
+            (listed if name in known else failures).append(name)
+        elif case.find("skipped") is not None:
+            failures.append(f"{name} skipped")
+    errors = [line.strip() for line in (folder / "sim.log").read_text(errors="replace")
+              .splitlines() if "%Error" in line]
     if errors:
         name = f"{test.name}.assertions"
         (listed if name in known else failures).append(f"{len(errors)} errors: {errors[0]}")
@@ -193,6 +186,17 @@ def judge(test, folder, known):
 # ============================================================================
 # Coverage data
 # ============================================================================
+
+def points(path):
+    """Fields and count of every point in a coverage file."""
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if match:
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            yield fields, int(match.group(2))
+        elif line != HEADER:
+            raise SystemExit(f"{path}:{number}: unparsed line: {line[:120]!r}")
+
 
 def read_exclusions(path):
     exclusions = []
@@ -226,19 +230,14 @@ def split(merged, exclusions):
     Verilator gives a parameter set, so that verilator_coverage adds up the
     instances and parameter sets of one module.
     """
-    header = "# SystemC::Coverage-3\n"
-    rtl, covers, spans = [header], [header], {}
-    for line in merged.read_text(errors="replace").splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", line)
-        if not match:
-            continue
-        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+    rtl, covers, spans = [HEADER + "\n"], [HEADER + "\n"], {}
+    for fields, count in points(merged):
         name = os.path.normpath(fields["f"])
         kind, _, module = fields["page"].partition("/")
         module = module.split("__")[0]
         fields.update(f=name, page=f"{kind}/{module}", h=module)
         text = "C '" + "".join(f"\x01{key}\x02{value}" for key, value in fields.items())
-        text += f"' {match.group(2)}\n"
+        text += f"' {count}\n"
         if fields["t"] == "user" and fnmatch.fnmatch(name, CHECKERS):
             covers.append(text)
             continue
@@ -263,33 +262,12 @@ def declared_covers():
     found = []
     for path in sorted(ROOT.glob(CHECKERS)):
         module = None
-        lines = path.read_text().splitlines()
-        for number, line in enumerate(lines):
-            opening = re.match(r"\s*module\s+(\w+)", line)
-            module = opening.group(1) if opening else module
-            label = re.match(r"\s*(\w+)\s*:\s*$", line)
-            if label and number + 1 < len(lines) and "cover property" in lines[number + 1]:
-                found.append((module, label.group(1)))
+        for match in re.finditer(r"^\s*module\s+(\w+)|^[ \t]*(\w+)[ \t]*:[ \t]*\n.*cover property",
+                                 path.read_text(), re.M):
+            module = match.group(1) or module
+            if match.group(2):
+                found.append((module, match.group(2)))
     return found
-
-
-def cover_counts():
-    counts = {}
-    for line in (OUT / "cover.dat").read_text(errors="replace").splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", line)
-        if match:
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-            key = (fields["page"].partition("/")[2], fields["o"])
-            counts[key] = counts.get(key, 0) + int(match.group(2))
-    return counts
-
-
-def summary(text):
-    """Hit and total points per type from a verilator_coverage summary."""
-    figures = {}
-    for kind, hit, total in re.findall(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)", text, re.M):
-        figures.setdefault(kind, (int(hit), int(total)))
-    return figures
 
 
 # ============================================================================
@@ -302,46 +280,44 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    parser.add_argument("--known", default="dv/known_failing.txt")
     parser.add_argument("--only", default="", help="run only these test names")
     args = parser.parse_args()
     os.chdir(ROOT)
     start = time.monotonic()
 
-    tests = [parse_test(text) for text in args.tests]
-    if args.only.split():
-        tests = [test for test in tests if test.name in args.only.split()]
-    if not tests:
-        print("COVERAGE FAIL no registered test")
+    tests = []
+    for text in args.tests:
+        fields = text.split(":")
+        if len(fields) != 6 or not all(fields[:5]):
+            raise SystemExit(f"bad test description {text!r}")
+        tests.append(Test(*fields[:5], int(fields[5] or 1)))
+    unknown = set(args.only.split()) - {test.name for test in tests}
+    tests = [test for test in tests if not args.only.split() or test.name in args.only.split()]
+    if unknown or not tests:
+        print(f"COVERAGE FAIL no registered test {' '.join(sorted(unknown))}".rstrip())
         return 1
-    known = {line.split("#", 1)[0].strip() for line in pathlib.Path(args.known).read_text()
-             .splitlines()} - {""}
-    exclusions = read_exclusions(pathlib.Path(args.exclusions))
+    known = {line.split("#", 1)[0].strip() for line in KNOWN.read_text().splitlines()} - {""}
+    exclusions = read_exclusions(EXCLUSIONS)
 
     # One model per toplevel and file list, the largest first
-    builds = {}
+    models = {}
     for test in tests:
-        if (test.top, test.files) not in builds:
-            slug = re.sub(r"[^A-Za-z0-9]+", "_", pathlib.Path(test.files).with_suffix("").as_posix())
-            builds[test.top, test.files] = Build(test.top, test.files,
-                                                 OUT / "build" / f"{test.top}-{slug}")
-        builds[test.top, test.files].tests.append(test)
-    order = sorted(builds.values(), key=lambda build: -len(sources(ROOT / build.files)))
+        models.setdefault(test.model, []).append(test)
+    order = sorted(models.values(), key=lambda group: -len(sources(ROOT / group[0].files)))
 
     # Each model's tests start as soon as it is built
     jobserver = os.pipe()
     os.write(jobserver[1], b"+" * max(args.jobs - 1, 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        builds = {pool.submit(build_model, group[0], jobserver): group for group in order}
         running = []
-        for future in concurrent.futures.as_completed(
-                [pool.submit(build_model, build, jobserver) for build in order]):
-            build = future.result()
-            for test in build.tests:
-                if build.ok:
-                    running.append(pool.submit(run_test, test, build, args.timeout, known))
+        for future in concurrent.futures.as_completed(builds):
+            error = future.result()
+            for test in builds[future]:
+                if error:
+                    test.result, test.detail = "not built", error
                 else:
-                    test.result, test.detail = "not built", build.detail
+                    running.append(pool.submit(run_test, test, args.timeout, known))
         for future in running:
             future.result()
 
@@ -353,26 +329,31 @@ def main():
 
     # Merge, then figures from verilator_coverage
     data = [str(test.coverage) for test in tests if test.coverage]
-    problems = []
     if not data:
         print("FAIL no coverage data\nCOVERAGE line=- branch=- covers=-")
         return 1
-    tool(["verilator_coverage", "--write", str(OUT / "merged.dat"), *data])
+    tool("verilator_coverage", "--write", str(OUT / "merged.dat"), *data)
     split(OUT / "merged.dat", exclusions)
     shutil.rmtree(OUT / "annotated", ignore_errors=True)
-    report = tool(["verilator_coverage", "--report", "hierarchy", str(OUT / "rtl.dat")])
-    print(report[report.index("Design Unit"):] if "Design Unit" in report else report)
-    report = tool(["verilator_coverage", "--annotate", str(OUT / "annotated"), str(OUT / "rtl.dat")])
+    report = tool("verilator_coverage", "--report", "hierarchy", str(OUT / "rtl.dat"))
+    print(report[report.find("Design Unit"):] if "Design Unit" in report else report)
+    report = tool("verilator_coverage", "--annotate", str(OUT / "annotated"), str(OUT / "rtl.dat"))
     print(report)
-    figures = summary(report)
+    figures = {}
+    for kind, hit, total in re.findall(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)",
+                                       report, re.M):
+        figures.setdefault(kind, (int(hit), int(total)))
 
     print("Exclusions")
-    for file, pattern, reason, points in exclusions:
-        print(f"  {file} | {pattern} | {len(points)} points | {reason}")
+    for file, pattern, reason, excluded in exclusions:
+        print(f"  {file} | {pattern} | {len(excluded)} points | {reason}")
     print()
 
     # Cover points, each summed over its instances and tests
-    counts = cover_counts()
+    counts = {}
+    for fields, count in points(OUT / "cover.dat"):
+        key = (fields["page"].partition("/")[2], fields["o"])
+        counts[key] = counts.get(key, 0) + count
     declared = declared_covers()
     print(f"{'Checker':<26} {'Cover point':<30} {'Count':>9}")
     for module, label in declared:
@@ -383,16 +364,16 @@ def main():
 
     # RTL files that no model whose tests ran compiled
     measured = set()
-    for build in builds.values():
-        if any(test.coverage for test in build.tests):
-            measured |= sources(ROOT / build.files)
+    for test in tests:
+        if test.coverage:
+            measured |= sources(ROOT / test.files)
     whole = [file for file, pattern, _, _ in exclusions if pattern == "*"]
-    unmeasured = sorted(str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/**/*.sv")
-                        if is_rtl(str(path.relative_to(ROOT)))
-                        and str(path.relative_to(ROOT)) not in measured
-                        and not any(fnmatch.fnmatch(str(path.relative_to(ROOT)), p)
-                                    for p in whole))
+    unmeasured = sorted(name for name in (str(path.relative_to(ROOT))
+                                          for path in ROOT.glob("rtl/**/*.sv"))
+                        if is_rtl(name) and name not in measured
+                        and not any(fnmatch.fnmatch(name, p) for p in whole))
 
+    problems = []
     bad = [test.name for test in tests if test.result not in ("pass", "known issue")]
     if bad:
         problems.append(f"{len(bad)} of {len(tests)} tests did not pass: " + " ".join(bad))
@@ -400,6 +381,8 @@ def main():
         problems.append("RTL files not measured: " + " ".join(unmeasured))
     percent = {}
     for kind in ("line", "branch"):
+        if kind not in figures:
+            problems.append(f"no {kind} figure in the verilator_coverage summary")
         hit, total = figures.get(kind, (0, 0))
         percent[kind] = 100.0 * hit / total if total else 0.0
         if percent[kind] < args.target:
