@@ -46,7 +46,7 @@ Ingress         ``dmsn_ingress``   Flow context RAM (tail, carried count, expect
 Window          ``dmsn_window``    15 bytes of history in flops
 Hash            ``dmsn_hash``      Pipeline flops
 Bloom array     ``dmsn_bloom``     9 filters x 8 segments x (2 x copies + 1) RAMs of
-                                   64 x 64 bits
+                                   64 x 64 bits, family and holds-bits flags
 Collector       ``dmsn_collector`` Hit FIFO
 History         ``dmsn_history``   Line RAM (two read copies), packet table
 Tracker         ``dmsn_tracker``   Bucket table RAM, entries, match store
@@ -54,9 +54,11 @@ Cache           ``dmsn_cache``     Tags in flops, data RAM with two read ports, 
                                    landing buffers
 Comparator      ``dmsn_compare``   Pipeline flops
 Release         ``dmsn_release``   Reorder RAM, two report slots
-Command engine  ``dmsn_command``   Descriptor prefetch buffer
+Command engine  ``dmsn_command``   Descriptor prefetch buffer, one in-use flop per
+                                   extension row (1,024, or 16 in the layout build)
 AXI read port   ``dmsn_axi_read``  Flops
-Registers       ``dmsn_regs``      Flops, counter snapshot
+Registers       ``dmsn_regs``      Flops, counter snapshot, key words and key
+                                   matrices of both banks
 =============== ================== =========================================================
 
 The record cache keeps its tags in flops, not in a RAM macro, because both
@@ -159,12 +161,38 @@ Filter writes and map changes
 
 The command engine writes the Bloom array through ``command_bloom_write``:
 ``FILTER_SET`` sets one bit per segment of one physical filter in every copy
-and ``FILTER_CLEAR`` sweeps one whole filter (ready stays low until done).
-Writes never take a probe port. Ingress reports the map in force as
+and carries the family its indexes were hashed with, ``FILTER_FAMILY`` gives
+an empty filter a new family, and ``FILTER_CLEAR`` starts a background sweep
+of one whole filter. During a sweep the port stays ready for sets and family
+changes to other filters, and a set takes the write port in its cycle while
+the sweep waits. A second clear waits for the running one, and the sweep
+after reset holds ready low for every request. Writes never take a probe
+port. Ingress reports the map in force as
 ``ingress_command_map_active``: the map of the packet in progress, or the
 published map between packets. After a SWAP the engine waits until this
 equals the new map and then ``FRONT_DRAIN_CYCLES`` more, which covers every
 beat between ingress acceptance and the filter read.
+
+Keys and families
+-----------------
+
+The register block keeps the raw words of both key banks and drives
+``regs_key``, the matrices ``K[d] = L U`` of both banks from flops, which
+change in the cycle after a key write is accepted. The Bloom array keeps a
+family bit and a holds-bits flag per physical filter (``bloom_family``,
+``bloom_holds``). The hash unit reads both and the beat's map, and reports
+the family it used per class (``hash_bloom_family``) to the Bloom array's
+checker.
+
+A key write is decided in one cycle. The register block refuses it when
+its bank is in use, which it derives from the family and holds-bits flags
+and from ``command_regs_key_claim``. The engine raises a claim from the
+cycle it takes an ADD or INSERT until it completes, for the banks that the
+descriptor sets bits with, so a descriptor taken in the cycle of the write
+is counted. An accepted write pulses ``regs_command_key_flush`` one cycle
+later, and in that cycle the engine takes no descriptor, drops its prefetch
+buffer, hash pipeline and ring reads in flight, and fetches again from the
+descriptor after the one in execution.
 
 Bucket table port
 -----------------
@@ -206,8 +234,9 @@ Ingress      4       S0 ready and allocation of tag, lines and offset. S1 byte
                      forwarding, sequence compare, carried count, tail read.
                      S3 tail select and shift. S4 outputs and context write
 Window       1       History select, fold and window validity
-Hash         2       S1 per-class increments of per-distance products. S2
-                     prefix XOR across classes
+Hash         2       S1 keyed bytes of both families. S2 per-distance
+                     products, per-class increments, prefix XOR across
+                     classes and family select per class
 Bloom array  4       S1 map decode and address crossbar. S2 RAM read. S3 bit
                      select. S4 AND of eight segments, class select, validity
 Collector    5       C0 FIFO write or drop. C1 head beat read. C2 next hit and
@@ -240,7 +269,8 @@ From               To           Cycles  Stages
 ================== ============ ======= =======================================
 ``s_axis``         Window       4       Ingress S0 to S4
 Window             Hash         1       History select and fold
-Hash               Bloom array  2       Products, prefix XOR
+Hash               Bloom array  2       Keyed bytes, then products, prefix
+                                        XOR and family select
 Bloom array        Collector    4       Crossbar, RAM read, bit select, AND
 Collector          Tracker      5       FIFO write, head read, next hit, window
                                         gather, bucket hash, skid

@@ -35,6 +35,10 @@ Buckets x slots                 4,096 x 16   4,096 x 16   64 x 4
 Extension rows                  1,024        1,024        16
 Largest packet (bytes)          9,216        9,216        1,024
 Packet tags (packets in flight) 512          128          16
+Record fills in flight          32           16           4
+Tracker entries                 128          32           8
+Reorder entries                 512          128          16
+Beats awaiting candidates       64           32           16
 =============================== ============ ============ ============
 
 The wrapper modules ``dmsn_top_large``, ``dmsn_top_small`` and
@@ -83,9 +87,11 @@ s_axil_ar*, r*          in/out 12, 32     AXI4-Lite read channels (address, data
 irq                     out    1         Level interrupt
 ======================= ====== ========= ==========================================
 
-The AXI4 master issues reads only. Record fills use IDs 0 to 31 and
-descriptor ring reads use ID 63. Responses may return in any order across IDs,
-and ``m_axi_rready`` is held high outside reset.
+The AXI4 master issues reads only. A record fill reads one whole record under
+an ID below the build's record fills in flight, and an ID is used again only
+after the last beat of its read has returned, so no more fills than that are
+outstanding at once. Descriptor ring reads use ID 63. Responses may return in
+any order across IDs, and ``m_axi_rready`` is held high outside reset.
 
 Input Stream
 ============
@@ -265,7 +271,7 @@ are never compared.
 The filter stage and the bucket table only decide which records are read.
 The flag is raised only for records and chains that a candidate reaches, and a
 candidate is raised for window ``(e, L)`` when all eight filter bits of the
-window's key are set in the class's filter (section 6.3). A window reaching
+window's key are set in the class's filter (section 6.4). A window reaching
 before the carried bytes never raises a candidate.
 
 Hashes
@@ -274,12 +280,21 @@ Hashes
 Filter hash
 -----------
 
-Eight H3 hashes of 12 bits are defined over a window of ``L`` folded bytes.
-Let ``w[0]`` be the window's last byte and ``w[d]`` the byte ``d`` before it.
-Hash ``j`` is the XOR, for every distance ``d < L`` and every bit ``b`` set in
-``w[d]``, of the constant ``FILTER_MATRIX[j][d][b]``. The filter uses the low
-``HASH_BITS`` bits (12 in the large and small builds, 8 in the layout build)
-as the bit index into segment ``j`` of the class's physical filter.
+Eight keyed H3 hashes of 12 bits are defined over a window of ``L`` folded
+bytes. Let ``w[0]`` be the window's last byte and ``w[d]`` the byte ``d``
+before it. Each distance ``d`` has an 8-by-8 key matrix ``K[d]`` over GF(2)
+(section 6.3), and the keyed byte ``y[d] = K[d] w[d]`` has bit ``r`` equal to
+the parity of row ``r`` of ``K[d]`` ANDed with ``w[d]`` (bit ``c`` of a byte
+is column ``c``). Hash ``j`` is the XOR, for every distance ``d < L`` and
+every bit ``b`` set in ``y[d]``, of the constant ``FILTER_MATRIX[j][d][b]``.
+The filter uses the low ``HASH_BITS`` bits (12 in the large and small builds,
+8 in the layout build) as the bit index into segment ``j`` of the class's
+physical filter.
+
+There are two key banks, A and B. A filter of family A is set and probed
+with the hashes of bank A, and a filter of family B with those of bank B. The
+zero key gives ``K[d]`` the identity for every distance, and the hashes are
+then those of release 1.0.
 
 Bucket hash and fingerprints
 ----------------------------
@@ -291,11 +306,33 @@ in the layout build) of the hash over the folded key. The folded fingerprint
 is bits 21:12 of the hash over the folded key, and the exact fingerprint is
 bits 21:12 of the hash over the key with its case kept.
 
+The bucket hash and the fingerprints are never keyed.
+
 The constants live in ``rtl/dmsn_hash_pkg.sv`` and ``include/dmsn_hash_table.h``,
 both written by ``scripts/gen_hash_tables.py`` from a fixed seed.
 ``FILTER_MATRIX[j][d][b]`` is ``dmsn_filter_matrix[j][d][b]``,
 ``BUCKET_MATRIX[d][b]`` is ``dmsn_bucket_matrix[d][b]`` and
 ``CLASS_CONSTANT[c]`` is ``dmsn_class_constant[c]``.
+
+Key format
+----------
+
+A key has one 56-bit entry per distance, 0 to 15, in two 32-bit words
+(section 10.1). ``K[d]`` is the product ``L U`` over GF(2) of a unit
+lower-triangular matrix ``L`` and a unit upper-triangular matrix ``U``, so
+every key matrix is invertible. The table gives where their entries lie.
+Bits 31:28 of both words are ignored.
+
+======================= ================= ====================================
+Word                    Bits              Entry
+======================= ================= ====================================
+low, ``KEY + 8d``       ``r(r-1)/2 + c``  ``L[r][c]`` for ``r > c``
+high, ``KEY + 8d + 4``  ``c(c-1)/2 + r``  ``U[r][c]`` for ``r < c``
+======================= ================= ====================================
+
+The diagonal entries of both matrices are 1 and the rest are 0. Distances at
+or beyond the longest class length (16, or 4 in the layout build) are stored
+and never used.
 
 Filters
 -------
@@ -304,7 +341,19 @@ The block holds one physical filter per class plus one spare (nine in the
 large and small builds, three in the layout build). Each has eight segments of
 ``2^HASH_BITS`` bits. After reset class ``c`` uses physical filter ``c`` and
 the last filter is the spare. A key is in a filter when bit ``H_j(key)`` of
-segment ``j`` is set for all eight ``j``.
+segment ``j``, hashed with the filter's family, is set for all eight ``j``.
+
+Each filter has a family bit (0 for A, 1 for B) and a holds-bits flag. The
+flag is set by the first bit that the engine sets in the filter and cleared
+when a clear of the filter completes. After reset every filter is family A
+and holds no bits. Only REBUILD changes a family, and only the spare's while
+it holds no bits, so the bits of a filter are always set with the family that
+probes them.
+
+A bank is in use while a filter of its family holds bits, or while the engine
+executes an ADD or INSERT that sets bits in a filter of its family (from the
+cycle the descriptor is taken from the prefetch buffer until it completes).
+Right after reset neither bank is in use.
 
 Signature Table
 ===============
@@ -393,7 +442,7 @@ Bytes   Field
 ======= ================================================================
 0       opcode
 1       flags: bit 0 commit, bit 1 case-insensitive, bit 2 new row,
-        bit 3 row unlink
+        bit 3 row unlink, bit 4 family B
 2       class index
 3       reserved
 4-5     record index
@@ -424,10 +473,11 @@ Code   Name      Action
 2      DELETE    Invalidate the record's cached line
 3      UNLINK    Clear the record's slot, or with row unlink, remove an
                  extension row from its chain
-4      REBUILD   Clear the spare filter and mark the class as rebuilding
+4      REBUILD   Give the spare filter the family named by flag 4, once it
+                 holds no bits, and mark the class as rebuilding
 5      INSERT    Set the key's bits in the spare filter only
-6      SWAP      Give the rebuilding class the spare filter and make its
-                 old filter the spare
+6      SWAP      Give the rebuilding class the spare filter, make its old
+                 filter the spare and start clearing it
 ====== ========= ===========================================================
 
 ADD links the record as the row field says. With row 0xFFFF it takes the
@@ -442,15 +492,28 @@ extension row ``row`` from the chain: the predecessor is the expected head
 (0xFFFF for the home row), whose link must point at ``row``, and the
 predecessor's link becomes the removed row's link.
 
-REBUILD completes when the clear of the spare filter starts. The clear takes
-one cycle per 64-bit word of a filter segment, and filter writes of later
-descriptors wait for it to end, so an INSERT or ADD that follows at once sets
-its bits after the clear.
+Every filter write uses the family of the filter it writes. ADD sets its
+bits in the class's filter with that filter's family and, while its class is
+rebuilding, in the spare with the spare's family. INSERT sets its bits in the
+spare with the spare's family.
+
+REBUILD starts a clear of the spare when the spare holds bits, and completes
+only when the spare holds none. It then gives the spare the family of flag 4.
+A REBUILD naming the family of the live filters is an ordinary rebuild.
 
 SWAP publishes the new filter map to ingress and completes only when no beat
-that carries the old map can still reach the filter read. Descriptors after a
+that carries the old map can still reach the filter read. The class's old
+filter then becomes the spare, and when it holds bits its clear starts in
+the background as SWAP completes. A clear takes one cycle per 64-bit word of a filter segment (64,
+or 4 in the layout build), plus one cycle for each filter write to another
+filter in the meantime, which goes ahead without waiting. Descriptors after a
 SWAP run only once it completes, so an ADD after a SWAP sets bits in the
-class's new filter.
+class's new filter. Every ADD costs 32 engine cycles at most, also right after
+a REBUILD or a SWAP.
+
+The engine keeps one in-use bit per extension row, all clear after reset. ADD
+with new row sets the bit of its row when it completes, and UNLINK with row
+unlink clears it when it completes.
 
 Failures
 --------
@@ -486,13 +549,16 @@ fields that an opcode does not use, and the reserved bytes, are ignored. The
 checks are the following.
 
 * CLASS applies to ADD, UNLINK, REBUILD, INSERT and SWAP.
-* FLAGS applies to every opcode. It fails a descriptor with a flag bit of 4
-  to 7 set, with new row on an opcode other than ADD or with row 0xFFFF, or
-  with row unlink on an opcode other than UNLINK or with row 0xFFFF.
+* FLAGS applies to every opcode. It fails a descriptor with a flag bit of 5
+  to 7 set, with new row on an opcode other than ADD or with row 0xFFFF,
+  with row unlink on an opcode other than UNLINK or with row 0xFFFF, or with
+  family B on an opcode other than REBUILD.
 * ROW applies to ADD and UNLINK. It fails a descriptor whose row is neither
   0xFFFF nor below the build's extension rows, or, for ADD with new row and
   UNLINK with row unlink, whose expected head is neither 0xFFFF nor below the
-  build's extension rows.
+  build's extension rows. It also fails an ADD with new row whose row is in
+  use, and an UNLINK with row unlink whose row is not in use. A failing
+  descriptor leaves the bucket table and the in-use bits unchanged.
 
 Generations and Updates
 =======================
@@ -514,6 +580,29 @@ A rebuild runs REBUILD, an INSERT for every live key of the class, then SWAP.
 A rebuild may leave out only signatures whose delete was committed before the
 SWAP was posted.
 
+Key rotation
+------------
+
+Key rotation makes the filter hashes depend on a secret key, so that payload
+cannot be built to collide with loaded keys. The host rotates from the bank
+in use (say A) to the other bank while traffic runs, as follows.
+
+1. Read KEY_STATUS and check that bank B is not in use.
+2. Write the new key into the 32 words of bank B. Every write must return
+   OKAY.
+3. For each class ``c``, post REBUILD ``c`` with family B, an INSERT for every
+   live key of ``c``, and SWAP ``c``. ADD, DELETE and UNLINK may be posted
+   between them as usual.
+4. After the last SWAP, bank A is free once the last retired filter has been
+   cleared, and KEY_STATUS shows it not in use.
+
+No true occurrence is missed during a rotation, because every filter is
+probed with the family its bits were set with. Rotation defends only against
+chosen hash collisions. Payload that repeats a loaded class key (for example
+a run of zero bytes against a signature ending in six zero bytes) hits that
+filter truly under every key, and every such position becomes a candidate
+that the comparator rejects.
+
 Registers
 =========
 
@@ -523,6 +612,10 @@ Register map
 The registers are 32 bits wide. The table lists them. Access RO ignores
 writes, W1C clears the bits written as 1, and WO reads as 0. An access to an
 address not listed returns SLVERR. Write strobes select the bytes written.
+
+A write to a key word of a bank in use returns SLVERR and changes nothing. An
+accepted key write flushes the descriptor prefetch buffer, so every descriptor
+not yet taken for execution is fetched again and hashed with the new key.
 
 ======= ================ ====== ============ ========================================
 Offset  Name             Access Reset        Fields
@@ -555,11 +648,20 @@ Offset  Name             Access Reset        Fields
 0x050   FILTER_MAP       RO     0x76543210   Physical filter of class c in 4c+3:4c
 0x054   SNAPSHOT         WO     0            Write 1 to copy every counter
 0x058   VERSION          RO     release      15:8 major, 7:0 minor release
+0x05C   KEY_STATUS       RO     0            1:0 bank in use (bit 0 A, bit 1 B),
+                                             4+f family of filter f (1 for B),
+                                             16+f filter f holds bits
 0x100   counters         RO     0            Counter n at 0x100 + 8n (low word)
                                              and 0x104 + 8n (high word)
+0x200   KEY_A            WO     0            Bank A, distance d at 0x200 + 8d
+                                             (low word) and 0x204 + 8d (high)
+0x280   KEY_B            WO     0            Bank B, distance d at 0x280 + 8d
+                                             (low word) and 0x284 + 8d (high)
 ======= ================ ====== ============ ========================================
 
-VERSION reads 0x0100 in release 1.0. FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
+VERSION reads 0x0101 in release 1.1. STATUS shows the engine waiting while a
+SWAP waits for its map change and drain, and running while any other
+descriptor executes, a REBUILD waiting for the spare's clear included. FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
 low word first: reading CUR_GEN_LO or OLDEST_GEN_LO holds the high word for
 the next read of the pair's high word.
 
@@ -617,7 +719,9 @@ Reset and Initialization
 
 ``rst_n`` asserts asynchronously and releases synchronously inside the block.
 A reset discards every packet, candidate, fetch and descriptor in flight and
-returns every register to its reset value. While ``rst_n`` is low no port
+returns every register to its reset value. Both key banks return to the zero
+key, every filter to family A with no bits, and every extension row to not in
+use. While ``rst_n`` is low no port
 accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_arready`` and ``m_axi_arvalid`` are low and ``m_axis_tvalid`` is low.
 The DRAM slave must be reset with the block, as AXI requires.
@@ -654,6 +758,11 @@ one record line                     by the old line or by a fill already in flig
                                     lookup accepted after it is served by a fill issued
                                     after it. A fill in flight at the invalidation is never
                                     installed.
+Two misses on one record line       A lookup that misses while a fill of the line is in
+                                    flight waits for that fill and reads nothing itself,
+                                    unless the line was invalidated after the fill began.
+                                    At most one read of a line is outstanding at a time,
+                                    apart from fills made stale by an invalidation.
 Flow-context read and its pending   The later packet always sees the context written by the
 write                               earlier one, however close they are.
 Bucket update and lookup            A row is written whole, and a lookup sees it entirely
@@ -661,6 +770,20 @@ Bucket update and lookup            A row is written whole, and a lookup sees it
 SWAP and a packet boundary          A packet whose first beat is accepted after the map
                                     changes uses the new map. A packet in progress keeps the
                                     old one.
+Key write and a descriptor in       A descriptor taken for execution before the write keeps
+execution or prefetch               its hashes. If it sets bits in a filter of the written
+                                    bank, the bank is in use and the write is refused.
+                                    Every descriptor behind it is fetched and hashed again
+                                    after an accepted write.
+Key write and REBUILD in one cycle  The spare holds no bits when REBUILD gives it a family,
+                                    so the bank is not put in use and the write is
+                                    accepted. The INSERTs after the REBUILD are hashed
+                                    with the new key.
+Key write and the end of a clear    When the clear that frees a bank completes in the
+in one cycle                        cycle of the write, whether the write is accepted or
+                                    refused is free.
+Key write during the                Accepted, because every filter is empty. The key is
+initialization sweep                in force when the sweep ends.
 Two matches at one end offset       Their order in the report is free.
 Two nested classes at one position  Each compares only records of its own class.
 =================================== ========================================================
@@ -678,8 +801,8 @@ Figure                              Value
 Latency, every record read hits     48 cycles at most
 the cache
 Latency, otherwise                  48 cycles plus two DRAM latencies at most,
-                                    while record misses stay within the fills
-                                    in flight (32 large, 16 small) per DRAM
+                                    while record misses stay within the
+                                    build's record fills in flight per DRAM
                                     latency
 Input acceptance at line rate       98% of beats or more (workload in the
                                     architecture document)
@@ -693,3 +816,21 @@ The input withholds ``s_axis_tready`` for one cycle per report header beat
 plus one when it accepts a packet's last beat, and one more cycle for every
 further report beat sent, so the output keeps up with the input and drains a
 backlog.
+
+Every candidate takes a reorder entry when it is raised, and so does the end
+of a packet whose last beat raises none. Entries are released in the order
+they were taken, each once it is resolved and the output has room for its
+packet's report. A candidate with records to read or extension rows to follow
+also holds a tracker entry until it is resolved, or until its report has taken
+its matches when it has more than two. No candidate is raised while every
+reorder entry is held, and none starts its bucket read while every tracker
+entry is held.
+
+A beat awaits candidates from its acceptance until it has taken all of its
+reorder entries, or, when it needs none, until the filter stage has passed it.
+``s_axis_tready`` is low while the build's beats awaiting candidates are all
+taken. So while the oldest held reorder entry waits, CANDIDATES grows by at
+most the build's reorder entries from its value before that entry was taken.
+Once every reorder entry is held, and every beat offered from then on raises
+a candidate or ends a packet, at most the build's beats awaiting candidates
+are accepted before the oldest entry is released.

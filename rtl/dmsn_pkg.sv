@@ -178,7 +178,7 @@ package dmsn_pkg;
 
   // Release read from VERSION
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd0;
+  localparam logic [7:0] RELEASE_MINOR = 8'd1;
 
   // AXI
   localparam int AXI_ADDR_BITS = 64;
@@ -297,6 +297,7 @@ package dmsn_pkg;
   } scan_beat_t;
 
   typedef logic [BEAT_BYTES-1:0][CLASSES-1:0] probe_mask_t;
+  typedef logic [CLASSES-1:0] class_family_t;
   typedef hash_t [BEAT_BYTES-1:0][CLASSES-1:0][HASHES-1:0] probe_hash_t;
 
   // collector to tracker
@@ -334,6 +335,31 @@ package dmsn_pkg;
     row_t        row;
     bucket_row_t data;
   } bucket_request_t;
+
+  // ==========================================================================
+  // Hash keys
+  // ==========================================================================
+
+  // Family 0 hashes with key bank A and family 1 with bank B. Key matrix
+  // K[d] maps a folded byte x to y with y[r] the parity of K[d][r] & x.
+  localparam int FAMILIES = 2;
+  localparam int KEY_TRIANGLE_BITS = 28;
+  localparam logic FAMILY_A = 1'b0;
+  localparam logic FAMILY_B = 1'b1;
+
+  typedef logic [7:0][7:0] key_matrix_t;
+  typedef key_matrix_t [DISTANCES-1:0] key_t;
+  typedef key_t [FAMILIES-1:0] key_banks_t;
+  typedef logic [FILTERS-1:0] filter_flags_t;
+  typedef logic [FAMILIES-1:0] bank_flags_t;
+
+  function automatic byte_t key_product(input key_matrix_t matrix, input byte_t value);
+    byte_t result;
+    for (int row = 0; row < 8; row++) begin
+      result[row] = ^(matrix[row] & value);
+    end
+    return result;
+  endfunction
 
   // ==========================================================================
   // Back end: tracker, cache, comparator, history, release
@@ -437,15 +463,19 @@ package dmsn_pkg;
     ENGINE_STOPPED = 2'd3
   } engine_state_e;
 
-  // Filter write request from the command engine
+  // Filter write request from the command engine. A set carries the family
+  // its indexes were hashed with, and FILTER_FAMILY gives an empty filter a
+  // new family.
   typedef enum logic [1:0] {
-    FILTER_SET   = 2'd0,
-    FILTER_CLEAR = 2'd1
+    FILTER_SET    = 2'd0,
+    FILTER_CLEAR  = 2'd1,
+    FILTER_FAMILY = 2'd2
   } filter_op_e;
 
   typedef struct packed {
     filter_op_e               op;
     filter_t                  filter;
+    logic                     family;
     hash_t [HASHES-1:0]       index;
   } filter_write_t;
 

@@ -154,6 +154,14 @@ module dmsn_top
   logic [LINE_BITS:0] release_ingress_lines_free_count;
   logic           release_ingress_report_beat;
 
+  // Hash keys and filter families
+  key_banks_t     regs_key;
+  logic           regs_command_key_flush;
+  bank_flags_t    command_regs_key_claim;
+  filter_flags_t  bloom_family;
+  filter_flags_t  bloom_holds;
+  class_family_t  hash_bloom_family;
+
   // Generation and filter map
   gen_t           command_ingress_generation;
   filter_map_t    command_ingress_map;
@@ -288,10 +296,13 @@ module dmsn_top
       .window_hash_valid        (window_hash_valid),
       .window_hash_beat         (window_hash_beat),
       .window_hash_window_valid (window_hash_window_valid),
+      .regs_hash_key            (regs_key),
+      .bloom_hash_family        (bloom_family),
       .hash_bloom_valid         (hash_bloom_valid),
       .hash_bloom_beat          (hash_bloom_beat),
       .hash_bloom_window_valid  (hash_bloom_window_valid),
-      .hash_bloom_hash          (hash_bloom_hash)
+      .hash_bloom_hash          (hash_bloom_hash),
+      .hash_bloom_family        (hash_bloom_family)
   );
 
   dmsn_bloom u_bloom (
@@ -302,9 +313,12 @@ module dmsn_top
       .hash_bloom_beat           (hash_bloom_beat),
       .hash_bloom_window_valid   (hash_bloom_window_valid),
       .hash_bloom_hash           (hash_bloom_hash),
+      .hash_bloom_family         (hash_bloom_family),
       .command_bloom_write_valid (command_bloom_write_valid),
       .command_bloom_write       (command_bloom_write),
       .bloom_command_write_ready (bloom_command_write_ready),
+      .bloom_family              (bloom_family),
+      .bloom_holds               (bloom_holds),
       .bloom_collector_valid     (bloom_collector_valid),
       .bloom_collector_beat      (bloom_collector_beat),
       .bloom_collector_hit       (bloom_collector_hit)
@@ -466,6 +480,11 @@ module dmsn_top
       .regs_config                     (regs_config),
       .regs_command_restart            (regs_command_restart),
       .command_regs_status             (command_regs_status),
+      .regs_command_key                (regs_key),
+      .regs_command_key_flush          (regs_command_key_flush),
+      .command_regs_key_claim          (command_regs_key_claim),
+      .bloom_command_family            (bloom_family),
+      .bloom_command_holds             (bloom_holds),
       .command_axi_valid               (command_axi_valid),
       .command_axi_addr                (command_axi_addr),
       .command_axi_len                 (command_axi_len),
@@ -563,6 +582,11 @@ module dmsn_top
       .regs_config             (regs_config),
       .regs_command_restart    (regs_command_restart),
       .command_regs_status     (command_regs_status),
+      .regs_key                (regs_key),
+      .regs_command_key_flush  (regs_command_key_flush),
+      .command_regs_key_claim  (command_regs_key_claim),
+      .bloom_regs_family       (bloom_family),
+      .bloom_regs_holds        (bloom_holds),
       .release_regs_oldest_gen (release_regs_oldest_gen),
       .counts                  (all_counts),
       .causes                  (all_causes),
