@@ -1,5 +1,5 @@
 # ============================================================================
-# dmsn_filter_model.py : filter hash reference and build figures
+# dmsn_filter_model.py : keyed filter hash reference and build figures
 # ============================================================================
 
 import importlib.util
@@ -33,7 +33,63 @@ def fold(value):
     return value + 0x20 if 0x41 <= value <= 0x5A else value
 
 
-class Build:
+# ============================================================================
+# Hash keys
+# ============================================================================
+
+DISTANCES = 16
+KEY_WORDS = 2 * DISTANCES
+IDENTITY = [1 << row for row in range(8)]
+KEYED_TABLES_KEPT = 16
+
+
+def key_matrix(low, high):
+    """K = L U over GF(2) as eight row bytes, bit c of row r being K[r][c]."""
+    lower = list(IDENTITY)
+    upper = list(IDENTITY)
+    for row in range(8):
+        for column in range(row):
+            if low >> (row * (row - 1) // 2 + column) & 1:
+                lower[row] |= 1 << column
+    for column in range(8):
+        for row in range(column):
+            if high >> (column * (column - 1) // 2 + row) & 1:
+                upper[row] |= 1 << column
+    result = []
+    for row in range(8):
+        total = 0
+        for inner in range(8):
+            if lower[row] >> inner & 1:
+                total ^= upper[inner]
+        result.append(total)
+    return result
+
+
+def key_matrices(words):
+    """Sixteen key matrices from the 32 words of a bank, low word first."""
+    assert len(words) == KEY_WORDS
+    return [key_matrix(words[2 * d], words[2 * d + 1]) for d in range(DISTANCES)]
+
+
+def key_product(matrix, value):
+    result = 0
+    for row in range(8):
+        if bin(matrix[row] & value).count("1") & 1:
+            result |= 1 << row
+    return result
+
+
+def pack_keys(banks):
+    """key_banks_t value of per-bank matrix lists, bank A first."""
+    value = 0
+    for bank, matrices in enumerate(banks):
+        for d, matrix in enumerate(matrices):
+            for row, row_bits in enumerate(matrix):
+                value |= row_bits << (((bank * DISTANCES + d) * 8 + row) * 8)
+    return value
+
+
+class FilterModel:
     """Figures of one build and its hash tables."""
 
     def __init__(self, beat_bytes):
@@ -65,26 +121,51 @@ class Build:
                     table.append(total & mask)
                 per_distance.append(table)
             self.product.append(per_distance)
+        self.keyed = {}
 
-    def key_hashes(self, key):
-        """Eight hashes of a folded key, key[-1] being the window's last byte."""
+    def tables(self, keys=None):
+        """Products of the folded byte through K[d] and then FILTER_MATRIX."""
+        if keys is None:
+            return self.product
+        name = tuple(tuple(matrix) for matrix in keys[:max(self.lengths)])
+        if name not in self.keyed:
+            if len(self.keyed) >= KEYED_TABLES_KEPT:
+                self.keyed.clear()
+            keyed = [[key_product(matrix, value) for value in range(256)] for matrix in name]
+            self.keyed[name] = [
+                [[self.product[j][d][keyed[d][value]] for value in range(256)]
+                 for d in range(len(name))]
+                for j in range(HASHES)]
+        return self.keyed[name]
+
+    def key_hashes(self, key, keys=None):
+        """Eight hashes of a folded key, key[-1] being the window's last byte.
+
+        keys holds the key_matrices() of the family's bank, and None stands
+        for the zero key.
+        """
+        product = self.tables(keys)
         result = []
         for j in range(HASHES):
             total = 0
             for d in range(len(key)):
-                total ^= self.product[j][d][key[len(key) - 1 - d]]
+                total ^= product[j][d][key[len(key) - 1 - d]]
             result.append(total)
         return result
 
-    def window_hashes(self, folded):
-        """hashes[p][c][j] for window bytes folded[0 .. window_bytes - 1]."""
+    def window_hashes(self, folded, keys=None):
+        """hashes[p][c][j] for window bytes folded[0 .. window_bytes - 1].
+
+        keys as for key_hashes.
+        """
+        product = self.tables(keys)
         result = []
         for p in range(self.beat_bytes):
             per_class = [[0] * HASHES for _ in range(self.classes)]
             for j in range(HASHES):
                 total = 0
                 index = 0
-                table = self.product[j]
+                table = product[j]
                 for d in range(max(self.lengths)):
                     total ^= table[d][folded[self.history + p - d]]
                     if d + 1 == self.lengths[index]:
@@ -92,6 +173,17 @@ class Build:
                         index += 1
             result.append(per_class)
         return result
+
+    def probe_hashes(self, folded, banks, families):
+        """window_hashes with class c hashed by banks[bit c of families]."""
+        per_bank = [self.window_hashes(folded, keys) for keys in banks]
+        return [[per_bank[families >> c & 1][p][c] for c in range(self.classes)]
+                for p in range(self.beat_bytes)]
+
+    def class_families(self, mapping, flags):
+        """Family bit of every class, family A where the map names no filter."""
+        return sum((flags >> filter_index & 1) << index
+                   for index, filter_index in enumerate(mapping) if filter_index < self.filters)
 
     def pack_hashes(self, hashes):
         value = 0
@@ -141,5 +233,5 @@ def build_of(window_valid_port):
     """Pick the build from the width of a probe mask port."""
     for beat_bytes, figures in BUILDS.items():
         if beat_bytes * len(figures["lengths"]) == len(window_valid_port):
-            return Build(beat_bytes)
+            return FilterModel(beat_bytes)
     raise ValueError(f"no build has a probe mask of {len(window_valid_port)} bits")
