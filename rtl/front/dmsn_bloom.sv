@@ -10,15 +10,20 @@ module dmsn_bloom
     output logic bloom_init_done,
 
     // Probes
-    input logic        hash_bloom_valid,
-    input scan_beat_t  hash_bloom_beat,
-    input probe_mask_t hash_bloom_window_valid,
-    input probe_hash_t hash_bloom_hash,
+    input logic          hash_bloom_valid,
+    input scan_beat_t    hash_bloom_beat,
+    input probe_mask_t   hash_bloom_window_valid,
+    input probe_hash_t   hash_bloom_hash,
+    input class_family_t hash_bloom_family,
 
     // Filter writes
     input  logic          command_bloom_write_valid,
     input  filter_write_t command_bloom_write,
     output logic          bloom_command_write_ready,
+
+    // Filter families and holds-bits flags
+    output filter_flags_t bloom_family,
+    output filter_flags_t bloom_holds,
 
     // Probe results
     output logic        bloom_collector_valid,
@@ -42,6 +47,10 @@ module dmsn_bloom
   if (2 * COPIES != BEAT_BYTES) begin : g_copy_check
     $error("filter copies must give one read port per beat byte");
   end
+
+  // Probe families are checked against the filters and not used here
+  wire family_unused;
+  assign family_unused = ^hash_bloom_family;
 
   // ==========================================================================
   // Probe stage 1: class-to-filter crossbar
@@ -153,6 +162,8 @@ module dmsn_bloom
       .command_bloom_write_valid(command_bloom_write_valid),
       .command_bloom_write      (command_bloom_write),
       .bloom_command_write_ready(bloom_command_write_ready),
+      .bloom_family             (bloom_family),
+      .bloom_holds              (bloom_holds),
       .shadow_read_enable       (shadow_read_enable),
       .shadow_read_address      (shadow_read_address),
       .shadow_read_data         (shadow_read_data),

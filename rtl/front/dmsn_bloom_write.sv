@@ -16,6 +16,10 @@ module dmsn_bloom_write
     input  filter_write_t command_bloom_write,
     output logic          bloom_command_write_ready,
 
+    // Filter families and holds-bits flags
+    output filter_flags_t bloom_family,
+    output filter_flags_t bloom_holds,
+
     // Shadow reads for read-modify-write
     output logic [FILTERS-1:0][           HASHES-1:0]                shadow_read_enable,
     output logic [ HASHES-1:0][WORD_ADDRESS_BITS-1:0]                shadow_read_address,
@@ -41,10 +45,12 @@ module dmsn_bloom_write
   logic write_accept;
   logic set_accept;
   logic clear_accept;
+  logic family_accept;
 
-  assign write_accept = command_bloom_write_valid && bloom_command_write_ready;
-  assign set_accept   = write_accept && (command_bloom_write.op == FILTER_SET);
-  assign clear_accept = write_accept && (command_bloom_write.op == FILTER_CLEAR);
+  assign write_accept  = command_bloom_write_valid && bloom_command_write_ready;
+  assign set_accept    = write_accept && (command_bloom_write.op == FILTER_SET);
+  assign clear_accept  = write_accept && (command_bloom_write.op == FILTER_CLEAR);
+  assign family_accept = write_accept && (command_bloom_write.op == FILTER_FAMILY);
 
   always_comb begin
     for (int filter = 0; filter < FILTERS; filter++) begin
@@ -142,17 +148,23 @@ module dmsn_bloom_write
   // Clear sweep
   // ==========================================================================
 
-  // Reset starts a sweep of every filter. A clear waits for the set pipeline
-  // to drain so that no set lands after the sweep has passed its word.
+  // Reset starts a sweep of every filter. A later clear sweeps one filter in
+  // the background and yields the write port to every set in its write
+  // cycle. No set reaches the filter being cleared after the clear is taken,
+  // so a set still in the pipeline lands before the sweep can pass its word.
   logic clear_busy;
   logic clear_every;
   filter_t clear_filter;
   word_address_t clear_word;
+  logic clear_start;
+  logic clear_done;
   logic sweep_write;
   logic sweep_last;
 
-  assign sweep_write = clear_busy && !set_valid_s1 && !set_valid_s2;
+  assign clear_start = clear_accept && !clear_busy;
+  assign sweep_write = clear_busy && !set_valid_s2;
   assign sweep_last  = (clear_word == word_address_t'(WORDS - 1));
+  assign clear_done  = sweep_write && sweep_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,7 +174,7 @@ module dmsn_bloom_write
       clear_word      <= '0;
       bloom_init_done <= 1'b0;
     end else begin
-      if (clear_accept) begin
+      if (clear_start) begin
         clear_busy   <= 1'b1;
         clear_filter <= command_bloom_write.filter;
         clear_word   <= '0;
@@ -177,9 +189,38 @@ module dmsn_bloom_write
     end
   end
 
-  // Ready stays low through the last sweep write, so a set accepted next
-  // reads the cleared shadow word.
-  assign bloom_command_write_ready = !clear_busy;
+  // The reset sweep holds every op. Later, only a clear of another filter
+  // waits for the running clear, and a clear of the running filter is taken
+  // and dropped.
+  assign bloom_command_write_ready =
+      !clear_every
+      && !(command_bloom_write.op == FILTER_CLEAR && clear_busy
+           && command_bloom_write.filter != clear_filter);
+
+  // ==========================================================================
+  // Families and holds-bits flags
+  // ==========================================================================
+
+  // Holds drops in the cycle after the last sweep write, so a set that waits
+  // for it reads the cleared shadow word. A set taken in the cycle of the
+  // last write would still land after it, so the set wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bloom_family <= '0;
+      bloom_holds  <= '0;
+    end else begin
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        if (family_accept && command_bloom_write.filter == filter_t'(filter)) begin
+          bloom_family[filter] <= command_bloom_write.family;
+        end
+        if (set_accept && command_bloom_write.filter == filter_t'(filter)) begin
+          bloom_holds[filter] <= 1'b1;
+        end else if (clear_done && (clear_every || clear_filter == filter_t'(filter))) begin
+          bloom_holds[filter] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // RAM write ports

@@ -13,19 +13,25 @@ module dmsn_filter_tb
     input scan_beat_t  window_hash_beat,
     input probe_mask_t window_hash_window_valid,
 
+    input key_banks_t regs_hash_key,
+
     input  logic          command_bloom_write_valid,
     input  filter_write_t command_bloom_write,
     output logic          bloom_command_write_ready,
+
+    output filter_flags_t bloom_family,
+    output filter_flags_t bloom_holds,
 
     output logic        bloom_collector_valid,
     output scan_beat_t  bloom_collector_beat,
     output probe_mask_t bloom_collector_hit
 );
 
-  logic        hash_bloom_valid;
-  scan_beat_t  hash_bloom_beat;
-  probe_mask_t hash_bloom_window_valid;
-  probe_hash_t hash_bloom_hash;
+  logic          hash_bloom_valid;
+  scan_beat_t    hash_bloom_beat;
+  probe_mask_t   hash_bloom_window_valid;
+  probe_hash_t   hash_bloom_hash;
+  class_family_t hash_bloom_family;
 
   dmsn_hash u_hash (
       .clk                     (clk),
@@ -33,10 +39,13 @@ module dmsn_filter_tb
       .window_hash_valid       (window_hash_valid),
       .window_hash_beat        (window_hash_beat),
       .window_hash_window_valid(window_hash_window_valid),
+      .regs_hash_key           (regs_hash_key),
+      .bloom_hash_family       (bloom_family),
       .hash_bloom_valid        (hash_bloom_valid),
       .hash_bloom_beat         (hash_bloom_beat),
       .hash_bloom_window_valid (hash_bloom_window_valid),
-      .hash_bloom_hash         (hash_bloom_hash)
+      .hash_bloom_hash         (hash_bloom_hash),
+      .hash_bloom_family       (hash_bloom_family)
   );
 
   dmsn_bloom u_bloom (
@@ -47,9 +56,12 @@ module dmsn_filter_tb
       .hash_bloom_beat          (hash_bloom_beat),
       .hash_bloom_window_valid  (hash_bloom_window_valid),
       .hash_bloom_hash          (hash_bloom_hash),
+      .hash_bloom_family        (hash_bloom_family),
       .command_bloom_write_valid(command_bloom_write_valid),
       .command_bloom_write      (command_bloom_write),
       .bloom_command_write_ready(bloom_command_write_ready),
+      .bloom_family             (bloom_family),
+      .bloom_holds              (bloom_holds),
       .bloom_collector_valid    (bloom_collector_valid),
       .bloom_collector_beat     (bloom_collector_beat),
       .bloom_collector_hit      (bloom_collector_hit)

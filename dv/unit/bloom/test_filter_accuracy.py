@@ -8,16 +8,20 @@ import sys
 import time
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.environ.get("DMSN_ROOT", "."), "dv", "unit", "hash"))
 
-from dmsn_filter_model import HASHES, WORD_BITS, build_of, fold  # noqa: E402
+from dmsn_filter_model import (DISTANCES, HASHES, IDENTITY, KEY_WORDS, WORD_BITS,  # noqa: E402
+                               build_of, fold, key_matrices, pack_keys)
 from dmsn_tb import reset, rng, start_clock, watchdog  # noqa: E402
 
 KEYS = 2048
 BEATS = int(os.environ.get("FILTER_ACCURACY_BEATS", "32000"))
 MARGIN = 0.15
+FILTER_SET = 0
+FILTER_FAMILY = 2
+KEY_ENTRY_BITS = 28
 
 
 def target_rate(build):
@@ -44,16 +48,48 @@ def preload(dut, build, hashes_of_class):
                     memory[w].value = words[w]
 
 
+def pack_write(build, op, filter_index, family, key):
+    value = 0
+    for j in range(HASHES):
+        value |= key[j] << (j * build.hash_bits)
+    base = HASHES * build.hash_bits
+    value |= family << base
+    value |= filter_index << (base + 1)
+    value |= op << (base + 1 + build.filter_bits)
+    return value
+
+
+async def write(dut, build, op, filter_index, family, key=None):
+    """One filter write through the port, held until accepted."""
+    await FallingEdge(dut.clk)
+    dut.command_bloom_write_valid.value = 1
+    dut.command_bloom_write.value = pack_write(build, op, filter_index, family,
+                                               key or [0] * HASHES)
+    while True:
+        await ReadOnly()
+        accepted = int(dut.bloom_command_write_ready.value)
+        await FallingEdge(dut.clk)
+        if accepted:
+            break
+    dut.command_bloom_write_valid.value = 0
+
+
 def short(value):
     mantissa, exponent = f"{value:.3e}".split("e")
     return f"{mantissa}e{int(exponent)}"
 
 
-@cocotb.test()
-async def false_positive_rate(dut):
+async def measure(dut, banks, families, name):
+    """False-positive rate of every class with 2,048 keys loaded in each.
+
+    banks holds the key matrices of banks A and B, or None for the zero key,
+    and families the family of each physical filter.
+    """
     build = build_of(dut.window_hash_window_valid)
     start_clock(dut.clk, dut.rst_n)
     cocotb.start_soon(watchdog(dut.clk, BEATS + 8000))
+    zero = [IDENTITY] * DISTANCES
+    dut.regs_hash_key.value = pack_keys(banks or [zero, zero])
     dut.window_hash_valid.value = 0
     dut.window_hash_beat.value = 0
     dut.window_hash_window_valid.value = 0
@@ -67,6 +103,14 @@ async def false_positive_rate(dut):
     else:
         raise AssertionError("bloom_init_done never rose")
 
+    # Families go in while every filter is empty
+    for f, family in enumerate(families):
+        if family:
+            await write(dut, build, FILTER_FAMILY, f, family)
+
+    def hashes_of(key, c):
+        return build.key_hashes(key, banks[families[c]] if banks else None)
+
     # Keys drawn like the payload: random bytes, folded
     random = rng()
     keys = []
@@ -75,7 +119,21 @@ async def false_positive_rate(dut):
         while len(chosen) < KEYS:
             chosen.add(bytes(fold(random.getrandbits(8)) for _ in range(length)))
         keys.append(chosen)
-    preload(dut, build, [[build.key_hashes(key) for key in chosen] for chosen in keys])
+    preload(dut, build, [[hashes_of(key, c) for key in chosen]
+                         for c, chosen in enumerate(keys)])
+
+    # One key of each class again through the port, so that the filters hold
+    # bits and every probe is checked against its filter's family
+    if banks:
+        for c, chosen in enumerate(keys):
+            await write(dut, build, FILTER_SET, c, families[c], hashes_of(min(chosen), c))
+        await ClockCycles(dut.clk, 4)
+        await ReadOnly()
+        family_flags = int(dut.bloom_family.value)
+        holds = int(dut.bloom_holds.value)
+        for f, family in enumerate(families):
+            assert family_flags >> f & 1 == family, f"family of filter {f}"
+            assert holds >> f & 1 == (f < build.classes), f"holds of filter {f}"
 
     # Identity map, every window valid
     identity = build.with_map(0, list(range(build.classes)))
@@ -132,11 +190,30 @@ async def false_positive_rate(dut):
     rate = sum(false_hits) / total
     target = target_rate(build)
     for c, length in enumerate(build.lengths):
-        dut._log.info("class %d (length %d): %d false hits in %d probes, rate %.3e", c, length,
-                      false_hits[c], probes[c], false_hits[c] / probes[c])
+        dut._log.info("class %d (length %d, family %s): %d false hits in %d probes, rate %.3e",
+                      c, length, "AB"[families[c]], false_hits[c], probes[c],
+                      false_hits[c] / probes[c])
     dut._log.info("%d windows held inserted keys, %.0f s of scanning", members,
                   time.monotonic() - started)
-    print(f"FILTER_ACCURACY rate={short(rate)} probes={total} target={short(target)}")
+    print(f"{name} rate={short(rate)} probes={total} target={short(target)}")
     assert total >= 1_500_000 or "FILTER_ACCURACY_BEATS" in os.environ, "too few probes"
     assert abs(rate - target) <= MARGIN * target, \
         f"false-positive rate {rate:.3e} is outside {MARGIN:.0%} of {target:.3e}"
+
+
+@cocotb.test()
+async def false_positive_rate(dut):
+    """Zero key in both banks, every filter family A."""
+    build = build_of(dut.window_hash_window_valid)
+    await measure(dut, None, [0] * build.filters, "FILTER_ACCURACY")
+
+
+@cocotb.test()
+async def keyed_false_positive_rate(dut):
+    """Random keys in both banks, odd filters family B."""
+    build = build_of(dut.window_hash_window_valid)
+    random = rng(1)
+    banks = [key_matrices([random.getrandbits(KEY_ENTRY_BITS) for _ in range(KEY_WORDS)])
+             for _ in range(2)]
+    families = [f % 2 for f in range(build.filters)]
+    await measure(dut, banks, families, "FILTER_ACCURACY_KEYED")
