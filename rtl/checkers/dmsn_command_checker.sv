@@ -34,7 +34,14 @@ module dmsn_command_checker
     input logic               [      COUNT_BITS-1:0] buffer_count_q,
     input logic               [      COUNT_BITS-1:0] reserved_q,
     input logic               [OUTSTANDING_BITS-1:0] outstanding_q,
-    input logic                                      axi_command_valid
+    input logic                                      axi_command_valid,
+    input logic                                      key_flush,
+    input bank_flags_t                               key_claim,
+    input filter_flags_t                             bloom_family,
+    input filter_flags_t                             bloom_holds,
+    input filter_t                                   spare,
+    input logic                                      descriptor_done,
+    input logic               [  EXTENSION_ROWS-1:0] row_in_use
 );
 
   localparam logic [COUNT_BITS-1:0] DEPTH_COUNT = COUNT_BITS'(PREFETCH_DEPTH);
@@ -81,6 +88,42 @@ module dmsn_command_checker
       .ready  (cache_command_invalidate_ready),
       .payload(command_cache_invalidate_record)
   );
+
+  // ==========================================================================
+  // Filter writes, families and bank claims
+  // ==========================================================================
+
+  logic set_valid;
+  logic clear_valid;
+  logic family_valid;
+
+  assign set_valid    = command_bloom_write_valid && (command_bloom_write.op == FILTER_SET);
+  assign clear_valid  = command_bloom_write_valid && (command_bloom_write.op == FILTER_CLEAR);
+  assign family_valid = command_bloom_write_valid && (command_bloom_write.op == FILTER_FAMILY);
+
+  // A set never waits on a clear, which keeps every ADD within its cost
+  set_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> bloom_command_write_ready);
+
+  set_with_filter_family :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    set_valid |-> command_bloom_write.family == bloom_family[command_bloom_write.filter]);
+
+  set_bank_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    set_valid |-> key_claim[command_bloom_write.family]);
+
+  family_only_empty_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    family_valid |-> (command_bloom_write.filter == spare) && !bloom_holds[spare]);
+
+  clear_only_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_valid |-> (command_bloom_write.filter == spare) && bloom_holds[spare]);
+
+  // The buffer holds hashes of the old key in a key flush cycle
+  no_take_in_key_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) key_flush |-> !engine_fetch_pop);
 
   // Every filter write of an ADD follows a row write accepted for that ADD
   logic link_seen_q;
@@ -131,6 +174,7 @@ module dmsn_command_checker
   logic       home_row;
   logic       row_named;
   logic       head_named;
+  logic       row_taken;
   logic       flags_fault;
   logic       class_fault;
   logic       row_fault;
@@ -143,16 +187,28 @@ module dmsn_command_checker
     home_row = (descriptor_fields.row == ROW_NONE);
     row_named = home_row || (descriptor_fields.row < EXTENSION_COUNT);
     head_named = (descriptor_fields.head == ROW_NONE) || (descriptor_fields.head < EXTENSION_COUNT);
-    flags_fault = (descriptor_fields.flags[7:4] != '0)
+    row_taken = !home_row && row_named && row_in_use[descriptor_fields.row[EXTENSION_BITS-1:0]];
+    flags_fault = (descriptor_fields.flags[7:5] != '0)
                || (new_row && (opcode != 8'(OP_ADD) || home_row))
-               || (row_unlink && (opcode != 8'(OP_UNLINK) || home_row));
+               || (row_unlink && (opcode != 8'(OP_UNLINK) || home_row))
+               || (descriptor_fields.flags[FLAG_FAMILY] && opcode != 8'(OP_REBUILD));
     class_fault = (descriptor_fields.class_index >= CLASS_COUNT)
                && (opcode != 8'(OP_NOP)) && (opcode != 8'(OP_DELETE));
-    row_fault = ((opcode == 8'(OP_ADD)) && (!row_named || (new_row && !head_named)))
-             || ((opcode == 8'(OP_UNLINK)) && (!row_named || (row_unlink && !head_named)));
+    row_fault = ((opcode == 8'(OP_ADD)) && (!row_named || (new_row && (!head_named || row_taken))))
+             || ((opcode == 8'(OP_UNLINK))
+                 && (!row_named || (row_unlink && (!head_named || !row_taken))));
     field_fault = descriptor_fields.read_error || (opcode > 8'(OP_SWAP)) || flags_fault
                || class_fault || row_fault;
   end
+
+  // Row ownership only changes as a descriptor completes
+  new_row_done_on_free_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (opcode == 8'(OP_ADD)) && new_row |-> !row_taken);
+
+  row_unlink_done_on_used_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (opcode == 8'(OP_UNLINK)) && row_unlink |-> row_taken);
 
   no_table_write_on_field_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,7 +275,14 @@ bind dmsn_command dmsn_command_checker u_command_checker (
     .buffer_count_q                 (u_fetch.buffer_count_q),
     .reserved_q                     (u_fetch.reserved_q),
     .outstanding_q                  (u_fetch.outstanding_q),
-    .axi_command_valid              (axi_command_valid)
+    .axi_command_valid              (axi_command_valid),
+    .key_flush                      (regs_command_key_flush),
+    .key_claim                      (command_regs_key_claim),
+    .bloom_family                   (bloom_command_family),
+    .bloom_holds                    (bloom_command_holds),
+    .spare                          (spare_q),
+    .descriptor_done                (command_counts[COUNT_DESCRIPTORS_DONE] != '0),
+    .row_in_use                     (u_rows.in_use_q)
 );
 
 // ============================================================================
@@ -233,15 +296,34 @@ module dmsn_command_cover
   import dmsn_pkg::*;
   import dmsn_command_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic           [7:0] descriptor_opcode,
-    input logic           [7:0] descriptor_flags,
-    input logic                 descriptor_done,
-    input logic                 descriptor_failed,
-    input logic                 restart,
-    input engine_status_t       status
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input descriptor_fields_t                      descriptor,
+    input logic                                    descriptor_done,
+    input logic                                    descriptor_failed,
+    input logic                                    restart,
+    input engine_status_t                          status,
+    input logic                                    take,
+    input logic                                    executing,
+    input logic                                    key_flush,
+    input logic                                    buffer_filled,
+    input logic                                    rebuilding,
+    input class_t                                  rebuild_class,
+    input filter_t                                 spare,
+    input filter_flags_t                           bloom_holds,
+    input logic                                    filter_write_valid,
+    input filter_write_t                           filter_write,
+    input logic                                    filter_write_ready,
+    input logic               [EXTENSION_ROWS-1:0] row_in_use
 );
+
+  localparam logic [15:0] EXTENSION_COUNT = 16'(EXTENSION_ROWS);
+
+  logic [7:0] descriptor_opcode;
+  logic [7:0] descriptor_flags;
+
+  assign descriptor_opcode = descriptor.opcode;
+  assign descriptor_flags  = descriptor.flags;
 
   logic done_add;
   logic done_unlink;
@@ -320,6 +402,78 @@ module dmsn_command_cover
   cover property (@(posedge clk) disable iff (!rst_n)
     descriptor_failed ##1 4'(status.error) == 4'd10);
 
+  // Key flushes
+  key_flush_with_prefetch :
+  cover property (@(posedge clk) disable iff (!rst_n) key_flush && buffer_filled);
+
+  key_flush_while_executing :
+  cover property (@(posedge clk) disable iff (!rst_n) key_flush && executing);
+
+  // Rebuild and the spare's clear
+  logic rebuild_waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_waited_q <= 1'b0;
+    end else if (take) begin
+      rebuild_waited_q <= 1'b0;
+    end else if (executing && descriptor_opcode == 8'(OP_REBUILD) && bloom_holds[spare]) begin
+      rebuild_waited_q <= 1'b1;
+    end
+  end
+
+  done_rebuild_after_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (descriptor_opcode == 8'(OP_REBUILD)) && rebuild_waited_q);
+
+  done_rebuild_family_b :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_done && (descriptor_opcode == 8'(OP_REBUILD)) && descriptor_flags[FLAG_FAMILY]);
+
+  done_add_rebuilding_class :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_add && rebuilding && (descriptor.class_index[CLASS_BITS-1:0] == rebuild_class));
+
+  // A background clear runs from its request until its filter holds no bits
+  logic    clear_seen_q;
+  filter_t clear_filter_q;
+  logic    clear_running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_seen_q   <= 1'b0;
+      clear_filter_q <= '0;
+    end else if (filter_write_valid && filter_write_ready && filter_write.op == FILTER_CLEAR) begin
+      clear_seen_q   <= 1'b1;
+      clear_filter_q <= filter_write.filter;
+    end else if (!bloom_holds[clear_filter_q]) begin
+      clear_seen_q <= 1'b0;
+    end
+  end
+
+  assign clear_running = clear_seen_q && bloom_holds[clear_filter_q];
+
+  done_add_during_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) done_add && clear_running);
+
+  // ROW failures on the in-use bits alone
+  logic rows_named;
+  logic row_in_use_now;
+
+  assign rows_named = (descriptor.row < EXTENSION_COUNT)
+                   && ((descriptor.head == ROW_NONE) || (descriptor.head < EXTENSION_COUNT));
+  assign row_in_use_now = row_in_use[descriptor.row[EXTENSION_BITS-1:0]];
+
+  failed_row_in_use :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed && (descriptor_opcode == 8'(OP_ADD)) && descriptor_flags[FLAG_NEW_ROW]
+    && rows_named && row_in_use_now ##1 4'(status.error) == 4'd10);
+
+  failed_row_unlink_free :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed && (descriptor_opcode == 8'(OP_UNLINK)) && descriptor_flags[FLAG_ROW_UNLINK]
+    && rows_named && !row_in_use_now ##1 4'(status.error) == 4'd10);
+
   // Engine control
   restart_after_failure :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -329,12 +483,23 @@ endmodule
 // verilator lint_on DECLFILENAME
 
 bind dmsn_command dmsn_command_cover u_command_cover (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .descriptor_opcode(descriptor_q.fields.opcode),
-    .descriptor_flags (descriptor_q.fields.flags),
-    .descriptor_done  (command_counts[COUNT_DESCRIPTORS_DONE] != '0),
-    .descriptor_failed(command_counts[COUNT_DESCRIPTORS_FAILED] != '0),
-    .restart          (regs_command_restart),
-    .status           (command_regs_status)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .descriptor        (descriptor_q.fields),
+    .descriptor_done   (command_counts[COUNT_DESCRIPTORS_DONE] != '0),
+    .descriptor_failed (command_counts[COUNT_DESCRIPTORS_FAILED] != '0),
+    .restart           (regs_command_restart),
+    .status            (command_regs_status),
+    .take              (engine_fetch_pop),
+    .executing         (executing),
+    .key_flush         (regs_command_key_flush),
+    .buffer_filled     (u_fetch.buffer_count_q != '0),
+    .rebuilding        (rebuilding_q),
+    .rebuild_class     (rebuild_class_q),
+    .spare             (spare_q),
+    .bloom_holds       (bloom_command_holds),
+    .filter_write_valid(command_bloom_write_valid),
+    .filter_write      (command_bloom_write),
+    .filter_write_ready(bloom_command_write_ready),
+    .row_in_use        (u_rows.in_use_q)
 );

@@ -12,6 +12,11 @@ module dmsn_command
     input  config_t                             regs_config,
     input  logic                                regs_command_restart,
     output engine_status_t                      command_regs_status,
+    input  key_banks_t                          regs_command_key,
+    input  logic                                regs_command_key_flush,
+    output bank_flags_t                         command_regs_key_claim,
+    input  filter_flags_t                       bloom_command_family,
+    input  filter_flags_t                       bloom_command_holds,
     output logic                                command_axi_valid,
     output logic            [AXI_ADDR_BITS-1:0] command_axi_addr,
     output logic            [              7:0] command_axi_len,
@@ -78,17 +83,28 @@ module dmsn_command
   descriptor_t        fetch_engine_descriptor;
   logic               engine_fetch_pop;
   logic               engine_fetch_flush;
+  logic        [15:0] engine_fetch_index;
+  logic               executing;
   logic        [15:0] consumer_q;
 
-  assign engine_fetch_pop   = (execute_state_q == EXECUTE_IDLE) && run_enable && fetch_engine_valid;
-  assign engine_fetch_flush = (execute_state_q == EXECUTE_FAIL);
+  assign executing = (execute_state_q != EXECUTE_IDLE) && (execute_state_q != EXECUTE_FAIL)
+                  && (execute_state_q != EXECUTE_STOPPED);
+
+  // Nothing is taken in the cycle of a key flush, because the buffer still
+  // holds hashes of the old key. Fetching starts again behind the
+  // descriptor in execution, which keeps its hashes.
+  assign engine_fetch_pop = (execute_state_q == EXECUTE_IDLE) && run_enable && fetch_engine_valid
+                         && !regs_command_key_flush;
+  assign engine_fetch_flush = (execute_state_q == EXECUTE_FAIL) || regs_command_key_flush;
+  assign engine_fetch_index = consumer_q + 16'(executing);
 
   dmsn_command_fetch u_fetch (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .engine_fetch_enable      (run_enable && execute_state_q != EXECUTE_STOPPED),
       .engine_fetch_flush       (engine_fetch_flush),
-      .engine_fetch_index       (consumer_q),
+      .engine_fetch_index       (engine_fetch_index),
+      .regs_fetch_key           (regs_command_key),
       .regs_fetch_ring_base     (regs_config.ring_base),
       .regs_fetch_ring_size_log2(regs_config.ring_size_log2),
       .regs_fetch_ring_producer (regs_config.ring_producer),
@@ -115,6 +131,7 @@ module dmsn_command
   logic                                nocase;
   logic                                new_row;
   logic                                row_unlink;
+  logic                                family_b;
   class_t                              class_index;
   logic        [CLASS_SELECT_BITS-1:0] class_select;
   logic                                home_row;
@@ -133,6 +150,7 @@ module dmsn_command
   assign nocase       = descriptor_q.fields.flags[FLAG_NOCASE];
   assign new_row      = descriptor_q.fields.flags[FLAG_NEW_ROW];
   assign row_unlink   = descriptor_q.fields.flags[FLAG_ROW_UNLINK];
+  assign family_b     = descriptor_q.fields.flags[FLAG_FAMILY];
   assign class_index  = descriptor_q.fields.class_index[CLASS_BITS-1:0];
   assign class_select = class_index[CLASS_SELECT_BITS-1:0];
   assign home_row     = (descriptor_q.fields.row == ROW_NONE);
@@ -169,6 +187,7 @@ module dmsn_command
   logic           gen_refused;
   logic           uses_class;
   logic           links_rows;
+  logic           row_used;
 
   assign uses_class = (opcode == OP_ADD) || (opcode == OP_UNLINK) || (opcode == OP_REBUILD)
                    || (opcode == OP_INSERT) || (opcode == OP_SWAP);
@@ -179,10 +198,12 @@ module dmsn_command
       opcode_bad_q <= (descriptor_q.fields.opcode > 8'(OP_SWAP));
       flags_bad_q      <= ((descriptor_q.fields.flags & ~FLAGS_KNOWN) != '0)
                        || (new_row && (opcode != OP_ADD || home_row))
-                       || (row_unlink && (opcode != OP_UNLINK || home_row));
+                       || (row_unlink && (opcode != OP_UNLINK || home_row))
+                       || (family_b && opcode != OP_REBUILD);
       class_bad_q <= uses_class && (descriptor_q.fields.class_index >= CLASS_COUNT);
       row_bad_q        <= (opcode == OP_ADD || opcode == OP_UNLINK)
-                       && (!row_named || (links_rows && !head_named));
+                       && (!row_named
+                           || (links_rows && (!head_named || (row_used == (opcode == OP_ADD)))));
       rebuild_bad_q    <= ((opcode == OP_REBUILD) && rebuilding_q)
                        || ((opcode == OP_INSERT || opcode == OP_SWAP)
                            && !(rebuilding_q && rebuild_class_q == class_index));
@@ -195,6 +216,44 @@ module dmsn_command
 
   assign gen_refused = commit && (gen_all_ones_q
                                   || !(gen_high_above_q || (gen_high_equal_q && gen_low_above_q)));
+
+  // First fault in the order of the failure codes
+  command_error_e field_error;
+
+  always_comb begin
+    if (descriptor_q.fields.read_error) begin
+      field_error = ERR_RING_READ;
+    end else if (opcode_bad_q) begin
+      field_error = ERR_OPCODE;
+    end else if (flags_bad_q) begin
+      field_error = ERR_FLAGS;
+    end else if (gen_refused) begin
+      field_error = ERR_GENERATION;
+    end else if (class_bad_q) begin
+      field_error = ERR_CLASS;
+    end else if (row_bad_q) begin
+      field_error = ERR_ROW;
+    end else if (rebuild_bad_q) begin
+      field_error = ERR_REBUILD;
+    end else begin
+      field_error = ERR_NONE;
+    end
+  end
+
+  // ==========================================================================
+  // Extension rows in use
+  // ==========================================================================
+
+  // A row number beyond the build fails ROW on its range, so the truncated
+  // number only has to stay inside the array
+  dmsn_command_rows u_rows (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .engine_rows_row   (descriptor_q.fields.row[EXTENSION_BITS-1:0]),
+      .rows_engine_in_use(row_used),
+      .engine_rows_write (execute_state_q == EXECUTE_DONE && links_rows),
+      .engine_rows_linked(opcode == OP_ADD)
+  );
 
   // ==========================================================================
   // Row reads
@@ -363,49 +422,69 @@ module dmsn_command
   // Cache invalidation and filter writes
   // ==========================================================================
 
-  logic [1:0] filter_pending_q;
-  logic       spare_too;
-  logic       filter_accept;
+  logic                  filter_start;
+  logic                  filter_done;
+  logic [DRAIN_BITS-1:0] drain_count_q;
 
-  assign spare_too = rebuilding_q && (rebuild_class_q == class_index);
-
-  assign command_cache_invalidate_valid = (execute_state_q == EXECUTE_INVALIDATE);
+  assign command_cache_invalidate_valid  = (execute_state_q == EXECUTE_INVALIDATE);
   assign command_cache_invalidate_record = descriptor_q.fields.record;
 
-  always_comb begin
-    command_bloom_write_valid = (execute_state_q == EXECUTE_FILTER);
-    command_bloom_write.op = (opcode == OP_REBUILD) ? FILTER_CLEAR : FILTER_SET;
-    command_bloom_write.filter = filter_pending_q[0] ? map_q[class_select] : spare_q;
-    command_bloom_write.index = descriptor_q.filter_index;
-  end
+  dmsn_command_filter u_filter (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .engine_filter_map          (map_q),
+      .engine_filter_spare        (spare_q),
+      .engine_filter_rebuilding   (rebuilding_q),
+      .engine_filter_rebuild_class(rebuild_class_q),
+      .engine_filter_take         (engine_fetch_pop),
+      .engine_filter_take_opcode  (fetch_engine_descriptor.fields.opcode),
+      .engine_filter_take_class   (fetch_engine_descriptor.fields.class_index[CLASS_BITS-1:0]),
+      .engine_filter_executing    (executing),
+      .engine_filter_opcode       (descriptor_q.fields.opcode),
+      .engine_filter_class        (class_index),
+      .engine_filter_start        (filter_start),
+      .engine_filter_family       (family_b),
+      .engine_filter_index        (descriptor_q.filter_index),
+      .filter_engine_done         (filter_done),
+      .command_bloom_write_valid  (command_bloom_write_valid),
+      .command_bloom_write        (command_bloom_write),
+      .bloom_command_write_ready  (bloom_command_write_ready),
+      .bloom_command_family       (bloom_command_family),
+      .bloom_command_holds        (bloom_command_holds),
+      .command_regs_key_claim     (command_regs_key_claim)
+  );
 
-  assign filter_accept = command_bloom_write_valid && bloom_command_write_ready;
+  // The sequence starts with the step that ends in the filter state, so the
+  // first write is offered in the first cycle there
+  assign filter_start = ((execute_state_q == EXECUTE_DECIDE) && (field_error == ERR_NONE)
+                         && (opcode == OP_INSERT || opcode == OP_REBUILD))
+                     || ((execute_state_q == EXECUTE_WRITE) && tracker_accept && !write_chain_q
+                         && (opcode == OP_ADD))
+                     || ((execute_state_q == EXECUTE_DRAIN) && (drain_count_q == DRAIN_LAST));
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
 
-  logic [DRAIN_BITS-1:0] drain_count_q;
-  logic                  map_reached;
+  logic map_reached;
 
   assign map_reached = (ingress_command_map_active == map_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      execute_state_q  <= EXECUTE_IDLE;
-      read_second_q    <= 1'b0;
-      read_row_q       <= '0;
-      write_chain_q    <= 1'b0;
-      filter_pending_q <= '0;
-      drain_count_q    <= '0;
-      error_code_q     <= ERR_NONE;
-      error_q          <= ERR_NONE;
-      consumer_q       <= '0;
-      current_gen_q    <= '0;
-      rebuilding_q     <= 1'b0;
-      rebuild_class_q  <= '0;
-      spare_q          <= filter_t'(CLASSES);
-      swap_old_q       <= '0;
+      execute_state_q <= EXECUTE_IDLE;
+      read_second_q   <= 1'b0;
+      read_row_q      <= '0;
+      write_chain_q   <= 1'b0;
+      drain_count_q   <= '0;
+      error_code_q    <= ERR_NONE;
+      error_q         <= ERR_NONE;
+      consumer_q      <= '0;
+      current_gen_q   <= '0;
+      rebuilding_q    <= 1'b0;
+      rebuild_class_q <= '0;
+      spare_q         <= filter_t'(CLASSES);
+      swap_old_q      <= '0;
       for (int c = 0; c < CLASSES; c++) begin
         map_q[c] <= filter_t'(c);
       end
@@ -423,26 +502,8 @@ module dmsn_command
 
         EXECUTE_DECIDE: begin
           read_second_q <= 1'b0;
-          if (descriptor_q.fields.read_error) begin
-            error_code_q    <= ERR_RING_READ;
-            execute_state_q <= EXECUTE_FAIL;
-          end else if (opcode_bad_q) begin
-            error_code_q    <= ERR_OPCODE;
-            execute_state_q <= EXECUTE_FAIL;
-          end else if (flags_bad_q) begin
-            error_code_q    <= ERR_FLAGS;
-            execute_state_q <= EXECUTE_FAIL;
-          end else if (gen_refused) begin
-            error_code_q    <= ERR_GENERATION;
-            execute_state_q <= EXECUTE_FAIL;
-          end else if (class_bad_q) begin
-            error_code_q    <= ERR_CLASS;
-            execute_state_q <= EXECUTE_FAIL;
-          end else if (row_bad_q) begin
-            error_code_q    <= ERR_ROW;
-            execute_state_q <= EXECUTE_FAIL;
-          end else if (rebuild_bad_q) begin
-            error_code_q    <= ERR_REBUILD;
+          if (field_error != ERR_NONE) begin
+            error_code_q    <= field_error;
             execute_state_q <= EXECUTE_FAIL;
           end else begin
             case (opcode)
@@ -462,12 +523,10 @@ module dmsn_command
                 execute_state_q <= EXECUTE_READ;
               end
               OP_REBUILD: begin
-                filter_pending_q <= 2'b10;
-                execute_state_q  <= EXECUTE_FILTER;
+                execute_state_q <= EXECUTE_FILTER;
               end
               OP_INSERT: begin
-                filter_pending_q <= 2'b10;
-                execute_state_q  <= EXECUTE_FILTER;
+                execute_state_q <= EXECUTE_FILTER;
               end
               OP_SWAP: begin
                 execute_state_q <= EXECUTE_PUBLISH;
@@ -534,8 +593,7 @@ module dmsn_command
             write_chain_q <= 1'b0;
             if (!write_chain_q) begin
               if (opcode == OP_ADD) begin
-                filter_pending_q <= {spare_too, 1'b1};
-                execute_state_q  <= EXECUTE_FILTER;
+                execute_state_q <= EXECUTE_FILTER;
               end else begin
                 execute_state_q <= EXECUTE_DONE;
               end
@@ -544,15 +602,12 @@ module dmsn_command
         end
 
         EXECUTE_FILTER: begin
-          if (filter_accept) begin
-            filter_pending_q <= filter_pending_q[0] ? {filter_pending_q[1], 1'b0} : 2'b00;
-            if (!filter_pending_q[0] || !filter_pending_q[1]) begin
-              if (opcode == OP_REBUILD) begin
-                rebuilding_q    <= 1'b1;
-                rebuild_class_q <= class_index;
-              end
-              execute_state_q <= EXECUTE_DONE;
+          if (filter_done) begin
+            if (opcode == OP_REBUILD) begin
+              rebuilding_q    <= 1'b1;
+              rebuild_class_q <= class_index;
             end
+            execute_state_q <= EXECUTE_DONE;
           end
         end
 
@@ -574,7 +629,7 @@ module dmsn_command
           if (drain_count_q == DRAIN_LAST) begin
             spare_q         <= swap_old_q;
             rebuilding_q    <= 1'b0;
-            execute_state_q <= EXECUTE_DONE;
+            execute_state_q <= EXECUTE_FILTER;
           end
         end
 

@@ -10,6 +10,7 @@ module dmsn_command_hash
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               flush,
+    input  key_banks_t                         regs_hash_key,
     input  logic                               fetch_hash_valid,
     input  descriptor_fields_t                 fetch_hash_fields,
     input  byte_t              [KEY_BYTES-1:0] fetch_hash_key,
@@ -71,37 +72,56 @@ module dmsn_command_hash
   end
 
   // ==========================================================================
-  // Stage 2: partial sums over groups of distances
+  // Stage 2: keyed bytes of both banks, partial sums over groups of distances
   // ==========================================================================
 
-  logic                                          valid_s2;
-  descriptor_fields_t                            fields_s2;
-  row_t                                          row_index_s2;
-  row_t                                          head_index_s2;
-  window_hash_t       [PARTIALS-1:0][HASHES-1:0] filter_partial_s2;
-  bucket_hash_t       [PARTIALS-1:0]             folded_partial_s2;
-  bucket_hash_t       [PARTIALS-1:0]             exact_partial_s2;
-  window_hash_t       [PARTIALS-1:0][HASHES-1:0] filter_partial_d;
-  bucket_hash_t       [PARTIALS-1:0]             folded_partial_d;
-  bucket_hash_t       [PARTIALS-1:0]             exact_partial_d;
+  // The key is read here, so a descriptor in stage 1 or 2 when the key
+  // changes still carries the old key's hashes. The key flush empties both
+  // stages for that reason.
+
+  logic                                                         valid_s2;
+  descriptor_fields_t                                           fields_s2;
+  row_t                                                         row_index_s2;
+  row_t                                                         head_index_s2;
+  window_hash_t       [FAMILIES-1:0][ PARTIALS-1:0][HASHES-1:0] filter_partial_s2;
+  bucket_hash_t       [PARTIALS-1:0]                            folded_partial_s2;
+  bucket_hash_t       [PARTIALS-1:0]                            exact_partial_s2;
+  byte_t              [FAMILIES-1:0][KEY_BYTES-1:0]             keyed_d;
+  window_hash_t       [FAMILIES-1:0][ PARTIALS-1:0][HASHES-1:0] filter_partial_d;
+  bucket_hash_t       [PARTIALS-1:0]                            folded_partial_d;
+  bucket_hash_t       [PARTIALS-1:0]                            exact_partial_d;
+
+  always_comb begin
+    for (int f = 0; f < FAMILIES; f++) begin
+      for (int d = 0; d < KEY_BYTES; d++) begin
+        keyed_d[f][d] = key_product(regs_hash_key[f][d], folded_s1[d]);
+      end
+    end
+  end
 
   always_comb begin
     for (int g = 0; g < PARTIALS; g++) begin
       folded_partial_d[g] = '0;
       exact_partial_d[g]  = '0;
-      for (int j = 0; j < HASHES; j++) begin
-        filter_partial_d[g][j] = '0;
+      for (int f = 0; f < FAMILIES; f++) begin
+        for (int j = 0; j < HASHES; j++) begin
+          filter_partial_d[f][g][j] = '0;
+        end
       end
       for (int d = g * GROUP_DISTANCES; d < (g + 1) * GROUP_DISTANCES && d < KEY_BYTES; d++) begin
         for (int b = 0; b < 8; b++) begin
           if (folded_s1[d][b]) begin
             folded_partial_d[g] ^= BUCKET_MATRIX[d][b];
-            for (int j = 0; j < HASHES; j++) begin
-              filter_partial_d[g][j] ^= FILTER_MATRIX[j][d][b];
-            end
           end
           if (exact_s1[d][b]) begin
             exact_partial_d[g] ^= BUCKET_MATRIX[d][b];
+          end
+          for (int f = 0; f < FAMILIES; f++) begin
+            if (keyed_d[f][d][b]) begin
+              for (int j = 0; j < HASHES; j++) begin
+                filter_partial_d[f][g][j] ^= FILTER_MATRIX[j][d][b];
+              end
+            end
           end
         end
       end
@@ -131,28 +151,30 @@ module dmsn_command_hash
   // Combine, add the class constant, take the fields
   // ==========================================================================
 
-  descriptor_t               descriptor_d;
-  window_hash_t [HASHES-1:0] filter_sum;
-  bucket_hash_t              folded_sum;
-  bucket_hash_t              exact_sum;
+  descriptor_t                             descriptor_d;
+  window_hash_t [FAMILIES-1:0][HASHES-1:0] filter_sum;
+  bucket_hash_t                            folded_sum;
+  bucket_hash_t                            exact_sum;
 
   always_comb begin
     folded_sum = CLASS_CONSTANT[fields_s2.class_index[CLASS_BITS-1:0]];
     exact_sum  = CLASS_CONSTANT[fields_s2.class_index[CLASS_BITS-1:0]];
-    for (int j = 0; j < HASHES; j++) begin
-      filter_sum[j] = '0;
-    end
+    filter_sum = '0;
     for (int g = 0; g < PARTIALS; g++) begin
       folded_sum ^= folded_partial_s2[g];
       exact_sum ^= exact_partial_s2[g];
-      for (int j = 0; j < HASHES; j++) begin
-        filter_sum[j] ^= filter_partial_s2[g][j];
+      for (int f = 0; f < FAMILIES; f++) begin
+        for (int j = 0; j < HASHES; j++) begin
+          filter_sum[f][j] ^= filter_partial_s2[f][g][j];
+        end
       end
     end
 
     descriptor_d.fields = fields_s2;
-    for (int j = 0; j < HASHES; j++) begin
-      descriptor_d.filter_index[j] = filter_sum[j][HASH_BITS-1:0];
+    for (int f = 0; f < FAMILIES; f++) begin
+      for (int j = 0; j < HASHES; j++) begin
+        descriptor_d.filter_index[f][j] = filter_sum[f][j][HASH_BITS-1:0];
+      end
     end
     descriptor_d.bucket     = folded_sum[BUCKET_BITS-1:0];
     descriptor_d.fp_folded  = folded_sum[BUCKET_HASH_BITS-1-:FP_BITS];
@@ -164,5 +186,9 @@ module dmsn_command_hash
   // The buffer write is the register after this stage
   assign hash_buffer_valid      = valid_s2 && !flush;
   assign hash_buffer_descriptor = descriptor_d;
+
+  // Distances beyond the longest class are never used
+  wire key_unused;
+  assign key_unused = ^regs_hash_key;
 
 endmodule

@@ -8,6 +8,7 @@ package dmsn_command_pkg;
 
   localparam int PREFETCH_DEPTH = 8;
   localparam int KEY_BYTES = MAX_CLASS_LENGTH;
+  localparam int EXTENSION_BITS = $clog2(EXTENSION_ROWS);
 
   // Descriptor byte offsets
   localparam int FIELD_OPCODE = 0;
@@ -23,7 +24,8 @@ package dmsn_command_pkg;
   localparam int FLAG_NOCASE = 1;
   localparam int FLAG_NEW_ROW = 2;
   localparam int FLAG_ROW_UNLINK = 3;
-  localparam logic [7:0] FLAGS_KNOWN = 8'h0f;
+  localparam int FLAG_FAMILY = 4;
+  localparam logic [7:0] FLAGS_KNOWN = 8'h1f;
 
   localparam logic [15:0] ROW_NONE = 16'hffff;
 
@@ -39,15 +41,15 @@ package dmsn_command_pkg;
     gen_t        generation;
   } descriptor_fields_t;
 
-  // Prefetch buffer entry
+  // Prefetch buffer entry, with the filter hashes of both key banks
   typedef struct packed {
-    descriptor_fields_t fields;
-    hash_t [HASHES-1:0] filter_index;
-    bucket_t            bucket;
-    fp_t                fp_folded;
-    fp_t                fp_exact;
-    row_t               row_index;
-    row_t               head_index;
+    descriptor_fields_t               fields;
+    hash_t [FAMILIES-1:0][HASHES-1:0] filter_index;
+    bucket_t                          bucket;
+    fp_t                              fp_folded;
+    fp_t                              fp_exact;
+    row_t                             row_index;
+    row_t                             head_index;
   } descriptor_t;
 
 endpackage

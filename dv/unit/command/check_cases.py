@@ -5,9 +5,9 @@
 import dataclasses
 
 from engine_model import (ERR_CLASS, ERR_FLAGS, ERR_GENERATION, ERR_NONE, ERR_OPCODE, ERR_ROW,
-                          ERR_RING_READ, FLAG_COMMIT, FLAG_NEW_ROW, FLAG_ROW_UNLINK, OP_ADD,
-                          OP_DELETE, OP_INSERT, OP_NOP, OP_REBUILD, OP_SWAP, OP_UNLINK, ROW_NONE,
-                          Descriptor)
+                          ERR_RING_READ, FLAG_COMMIT, FLAG_FAMILY, FLAG_NEW_ROW, FLAG_ROW_UNLINK,
+                          OP_ADD, OP_DELETE, OP_INSERT, OP_NOP, OP_REBUILD, OP_SWAP, OP_UNLINK,
+                          ROW_NONE, Descriptor)
 
 ROW_HIGH = 0xFFFE
 
@@ -53,6 +53,27 @@ def new_row_add(workload, row=None, head=ROW_NONE):
     return [], workload.add(0, row=row, flags=FLAG_NEW_ROW, head=head, nocase=False)
 
 
+def row_taken(workload, head_agrees=True):
+    """A new row ADD on the row that the setup linked in front of the same home row."""
+    linked = workload.add(0, row=workload.free_rows.pop(), flags=FLAG_NEW_ROW, nocase=False)
+    head = linked.row if head_agrees else ROW_NONE
+    return [linked], workload.add(0, linked.suffix, False, linked.row, FLAG_NEW_ROW, head)
+
+
+def row_freed(workload):
+    """A row linked, unlinked and linked again."""
+    linked = workload.add(0, row=workload.free_rows.pop(), flags=FLAG_NEW_ROW, nocase=False)
+    unlink = Descriptor(OP_UNLINK, FLAG_ROW_UNLINK, 0, 0, linked.row, ROW_NONE, 0, linked.suffix)
+    again = workload.add(0, linked.suffix, False, linked.row, FLAG_NEW_ROW, ROW_NONE)
+    return [linked, unlink], again
+
+
+def row_never_linked(workload):
+    added = workload.add(0, nocase=False)
+    return [added], Descriptor(OP_UNLINK, FLAG_ROW_UNLINK, 0, 0, workload.free_rows.pop(),
+                               ROW_NONE, 0, added.suffix)
+
+
 def behind_last_row(workload):
     """A new row linked in front of the build's last extension row."""
     last = workload.build.extension_rows - 1
@@ -69,15 +90,18 @@ def behind_last_row(workload):
 def cases():
     table = {}
 
-    # Flag bits 4 to 7 on any opcode
+    # Flag bits 4 to 7 on opcodes that take none of them
     for bit, opcode in zip(range(4, 8), (OP_NOP, OP_ADD, OP_DELETE, OP_UNLINK)):
         table[f"flag_bit_{bit}"] = lambda w, b=bit, o=opcode: single(
             ERR_FLAGS, plain(o, w, flags=1 << b))
 
-    # New row and row unlink outside their opcode
+    # New row, row unlink and family B outside their opcode
     names = {OP_NOP: "nop", OP_ADD: "add", OP_DELETE: "delete", OP_UNLINK: "unlink",
              OP_REBUILD: "rebuild", OP_INSERT: "insert", OP_SWAP: "swap"}
     for opcode, name in names.items():
+        if opcode != OP_REBUILD:
+            table[f"family_on_{name}"] = lambda w, o=opcode: single(
+                ERR_FLAGS, plain(o, w, flags=FLAG_FAMILY))
         if opcode != OP_ADD:
             table[f"new_row_on_{name}"] = lambda w, o=opcode: single(
                 ERR_FLAGS, plain(o, w, flags=FLAG_NEW_ROW, row=3))
@@ -109,6 +133,15 @@ def cases():
         ERR_NONE, new_row_add(w, row=w.build.extension_rows - 1))
     table["add_new_row_head_last"] = lambda w: single(ERR_NONE, behind_last_row(w))
 
+    # Family B is a flag of REBUILD
+    table["rebuild_family_b"] = lambda w: single(ERR_NONE, plain(OP_REBUILD, w, flags=FLAG_FAMILY))
+
+    # Extension rows in use
+    table["add_new_row_in_use"] = lambda w: single(ERR_ROW, row_taken(w))
+    table["row_unlink_free_row"] = lambda w: single(ERR_ROW, row_never_linked(w))
+    table["row_unlink_frees_row"] = lambda w: single(ERR_NONE, row_freed(w))
+    table["order_row_in_use_before_head"] = lambda w: single(ERR_ROW, row_taken(w, False))
+
     # Fields that an opcode does not use are ignored
     table["add_head_unused"] = lambda w: single(ERR_NONE, plain(OP_ADD, w, head=ROW_HIGH))
     table["unlink_head_unused"] = lambda w: single(
@@ -131,6 +164,8 @@ def cases():
         ERR_FLAGS, plain(OP_ADD, w, flags=FLAG_ROW_UNLINK, row=ROW_HIGH))
     table["order_flags_before_rebuild"] = lambda w: single(
         ERR_FLAGS, ([], Descriptor(OP_INSERT, FLAG_NEW_ROW, 0, 0, 3)))
+    table["order_family_before_class"] = lambda w: single(
+        ERR_FLAGS, ([], Descriptor(OP_SWAP, FLAG_FAMILY, w.build.classes)))
     table["order_generation_before_row"] = lambda w: single(
         ERR_GENERATION, ([], dataclasses.replace(plain(OP_ADD, w, row=ROW_HIGH)[1],
                                                  flags=FLAG_COMMIT, generation=0)))

@@ -6,9 +6,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from engine_model import (ENGINE_IDLE, ENGINE_STOPPED, ERR_NONE, ERROR_NAMES, FLAG_COMMIT,
-                          FLAG_NEW_ROW, FLAG_NOCASE, FLAG_ROW_UNLINK, OP_ADD, OP_DELETE, OP_INSERT,
-                          OP_NOP, OP_REBUILD, OP_SWAP, OP_UNLINK, ROW_NONE, Descriptor,
-                          EngineModel, Hashes)
+                          FLAG_FAMILY, FLAG_NEW_ROW, FLAG_NOCASE, FLAG_ROW_UNLINK, OP_ADD,
+                          OP_DELETE, OP_INSERT, OP_NOP, OP_REBUILD, OP_SWAP, OP_UNLINK, ROW_NONE,
+                          Descriptor, EngineModel, Hashes)
 
 LETTERS = b"abcdefghijklmnopqrstuvwxyzABCDEFGHIJKLMNOPQRSTUVWXYZ0123456789-_./"
 
@@ -24,6 +24,7 @@ class Host:
         self.bench = bench
         self.random = random
         self.model = EngineModel(bench.build, Hashes(bench.build))
+        self.model.keys = list(bench.keys)
         self.generation = 0
         self.accepted = []
 
@@ -90,9 +91,20 @@ class Host:
         for number, (got, want) in enumerate(zip(got_rows, model.row_writes)):
             assert got == want, f"row write {number}: got {got}, expected {want}"
         assert len(got_rows) == len(model.row_writes), "row write count"
-        got_filters = [(op, f, i) for _, op, f, i in bench.filter_writes]
-        assert got_filters == model.filter_writes, \
-            f"filter writes: got {got_filters[-3:]}, expected {model.filter_writes[-3:]}"
+        got_filters = [write[1:] for write in bench.filter_writes]
+        for number, (got, want) in enumerate(zip(got_filters, model.filter_writes)):
+            assert got == want, f"filter write {number}: got {got}, expected {want}"
+        assert len(got_filters) == len(model.filter_writes), \
+            f"{len(got_filters)} filter writes, expected {len(model.filter_writes)}: " \
+            f"got {got_filters[-3:]}, expected {model.filter_writes[-3:]}"
+        assert bench.family == model.family, f"families {bench.family}, expected {model.family}"
+        if bench.sweep is None:
+            assert bench.holds == [int(h) for h in model.holds], \
+                f"holds {bench.holds}, expected {model.holds}"
+        in_use = int(dut.u_command.u_rows.in_use_q.value)
+        expected_rows = sum(1 << row for row in model.rows_in_use)
+        assert in_use == expected_rows, \
+            f"rows in use {bin(in_use ^ expected_rows)} differ from the model"
         assert int(dut.status_gen.value) == model.current_gen
         assert int(dut.ingress_generation.value) == model.current_gen
         assert bench.unpack_map(int(dut.status_map.value)) == model.map
@@ -169,7 +181,8 @@ class Workload:
                                       self.add(class_index))
             self.rebuild_queue.append(Descriptor(OP_SWAP, FLAG_COMMIT, class_index,
                                                  generation=self.host.next_gen()))
-            descriptor = Descriptor(OP_REBUILD, 0, class_index)
+            family = FLAG_FAMILY if random.random() < 0.5 else 0
+            descriptor = Descriptor(OP_REBUILD, family, class_index)
         elif choice < 0.35 or not self.live:
             descriptor = self.add()
         elif choice < 0.5 and self.free_rows:
@@ -218,6 +231,7 @@ class Workload:
             before, removed = self.random.choice(pairs)
             head = ROW_NONE if before == home else before - buckets
             self.live = [e for e in self.live if e.row != removed - buckets]
+            self.free_rows.insert(0, removed - buckets)
             return Descriptor(OP_UNLINK, FLAG_ROW_UNLINK | FLAG_COMMIT, entry.class_index, 0,
                               removed - buckets, head, self.host.next_gen(), entry.suffix)
         return Descriptor(OP_NOP)

@@ -13,6 +13,11 @@ module dmsn_command_tb
     input  logic [                         4:0] ring_size_log2,
     input  logic [                        15:0] ring_producer,
     input  logic                                restart,
+    input  logic [      $bits(key_banks_t)-1:0] key,
+    input  logic                                key_flush,
+    output logic [                FAMILIES-1:0] key_claim,
+    input  logic [                 FILTERS-1:0] bloom_family,
+    input  logic [                 FILTERS-1:0] bloom_holds,
     output logic [                         1:0] status_state,
     output logic [                         3:0] status_error,
     output logic [                        15:0] status_consumer,
@@ -29,6 +34,7 @@ module dmsn_command_tb
     output logic                                bloom_valid,
     output logic [                         1:0] bloom_op,
     output logic [             FILTER_BITS-1:0] bloom_filter,
+    output logic                                bloom_write_family,
     output logic [        HASHES*HASH_BITS-1:0] bloom_index,
     input  logic                                bloom_ready,
     output logic                                tracker_valid,
@@ -76,6 +82,11 @@ module dmsn_command_tb
       .regs_config                    (regs_config),
       .regs_command_restart           (restart),
       .command_regs_status            (command_regs_status),
+      .regs_command_key               (key_banks_t'(key)),
+      .regs_command_key_flush         (key_flush),
+      .command_regs_key_claim         (key_claim),
+      .bloom_command_family           (bloom_family),
+      .bloom_command_holds            (bloom_holds),
       .command_axi_valid              (command_axi_valid),
       .command_axi_addr               (command_axi_addr),
       .command_axi_len                (command_axi_len),
@@ -110,6 +121,7 @@ module dmsn_command_tb
   assign status_map           = command_regs_status.map;
   assign bloom_op             = command_bloom_write.op;
   assign bloom_filter         = command_bloom_write.filter;
+  assign bloom_write_family   = command_bloom_write.family;
   assign bloom_index          = command_bloom_write.index;
   assign tracker_write        = command_tracker_request.write;
   assign tracker_row          = command_tracker_request.row;

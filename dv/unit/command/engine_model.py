@@ -13,7 +13,8 @@ FLAG_COMMIT = 0x01
 FLAG_NOCASE = 0x02
 FLAG_NEW_ROW = 0x04
 FLAG_ROW_UNLINK = 0x08
-FLAGS_KNOWN = 0x0F
+FLAG_FAMILY = 0x10
+FLAGS_KNOWN = 0x1F
 ROW_NONE = 0xFFFF
 ERR_NONE = 0
 ERR_OPCODE = 1
@@ -40,7 +41,8 @@ ERROR_NAMES = {
 }
 
 ENGINE_IDLE, ENGINE_RUNNING, ENGINE_WAITING, ENGINE_STOPPED = range(4)
-FILTER_SET, FILTER_CLEAR = 0, 1
+FILTER_SET, FILTER_CLEAR, FILTER_FAMILY = 0, 1, 2
+FAMILY_A, FAMILY_B = 0, 1
 ALL_ONES = (1 << 64) - 1
 
 COUNT_DESCRIPTORS_DONE = 17
@@ -54,6 +56,61 @@ SLOT_BITS = 28
 
 def root():
     return pathlib.Path(os.environ.get("DMSN_ROOT", pathlib.Path(__file__).resolve().parents[3]))
+
+
+# ==========================================================================
+# Key matrices
+# ==========================================================================
+
+DISTANCES = 16
+IDENTITY = tuple(1 << row for row in range(8))
+ZERO_KEY = tuple(IDENTITY for _ in range(DISTANCES))
+
+
+def key_matrix(low, high):
+    """K = L U over GF(2) from the two words of a distance, as eight row bytes."""
+    lower = list(IDENTITY)
+    upper = list(IDENTITY)
+    for row in range(8):
+        for column in range(row):
+            if low >> (row * (row - 1) // 2 + column) & 1:
+                lower[row] |= 1 << column
+    for column in range(8):
+        for row in range(column):
+            if high >> (column * (column - 1) // 2 + row) & 1:
+                upper[row] |= 1 << column
+    product = []
+    for row in range(8):
+        value = 0
+        for inner in range(8):
+            if lower[row] >> inner & 1:
+                value ^= upper[inner]
+        product.append(value)
+    return tuple(product)
+
+
+def random_key(random):
+    """Matrices of a random key, one per distance."""
+    return tuple(key_matrix(random.getrandbits(28), random.getrandbits(28))
+                 for _ in range(DISTANCES))
+
+
+def key_product(matrix, value):
+    result = 0
+    for row in range(8):
+        if bin(matrix[row] & value).count("1") & 1:
+            result |= 1 << row
+    return result
+
+
+def pack_key_banks(banks):
+    """key_banks_t value, bank A first, matrix row r of distance d at byte 8d + r."""
+    value = 0
+    for bank, matrices in enumerate(banks):
+        for d, matrix in enumerate(matrices):
+            for row, bits in enumerate(matrix):
+                value |= bits << (((bank * DISTANCES + d) * 8 + row) * 8)
+    return value
 
 
 # ==========================================================================
@@ -87,8 +144,9 @@ class Hashes:
         length = self.build.class_lengths[class_index]
         return [suffix[15 - d] for d in range(length)]
 
-    def filter_indexes(self, suffix, class_index):
-        key = [self.fold(v) for v in self.key(suffix, class_index)]
+    def filter_indexes(self, suffix, class_index, matrices=ZERO_KEY):
+        key = [key_product(matrices[d], self.fold(v))
+               for d, v in enumerate(self.key(suffix, class_index))]
         indexes = []
         for j in range(8):
             value = 0
@@ -232,6 +290,10 @@ class EngineModel:
         self.map = list(range(build.classes))
         self.spare = build.classes
         self.rebuilding = None
+        self.keys = [ZERO_KEY, ZERO_KEY]
+        self.family = [FAMILY_A] * (build.classes + 1)
+        self.holds = [False] * (build.classes + 1)
+        self.rows_in_use = set()
         self.consumer = 0
         self.table = {}
         self.invalidations = []
@@ -260,7 +322,19 @@ class EngineModel:
                 self.table[args[0]] = args[1]
                 self.row_writes.append((args[0], args[1]))
             elif kind == "filter":
+                op, number, family, _ = args
                 self.filter_writes.append(tuple(args))
+                if op == FILTER_SET:
+                    self.holds[number] = True
+                elif op == FILTER_CLEAR:
+                    self.holds[number] = False
+                else:
+                    self.family[number] = family
+            elif kind == "row_in_use":
+                if args[1]:
+                    self.rows_in_use.add(args[0])
+                else:
+                    self.rows_in_use.discard(args[0])
             elif kind == "rebuild":
                 self.rebuilding = args[0]
             elif kind == "swap":
@@ -268,6 +342,9 @@ class EngineModel:
                 self.map[args[0]] = self.spare
                 self.spare = old
                 self.rebuilding = None
+                if self.holds[old]:
+                    self.filter_writes.append((FILTER_CLEAR, old, None, None))
+                    self.holds[old] = False
         if descriptor.flags & FLAG_COMMIT:
             self.current_gen = descriptor.generation
         self.consumer = (self.consumer + 1) & 0xFFFF
@@ -281,17 +358,22 @@ class EngineModel:
             return True
         if d.flags & FLAG_NEW_ROW and (d.opcode != OP_ADD or d.row == ROW_NONE):
             return True
+        if d.flags & FLAG_FAMILY and d.opcode != OP_REBUILD:
+            return True
         return bool(d.flags & FLAG_ROW_UNLINK and (d.opcode != OP_UNLINK or d.row == ROW_NONE))
 
     def row_fault(self, d):
-        """A row or expected head that names no row of the build."""
+        """A row or expected head that names no row of the build, or a row
+        whose in-use bit the descriptor does not accept."""
         def named(number):
             return number == ROW_NONE or number < self.build.extension_rows
 
         if d.opcode not in (OP_ADD, OP_UNLINK):
             return False
         links = d.flags & (FLAG_NEW_ROW if d.opcode == OP_ADD else FLAG_ROW_UNLINK)
-        return not named(d.row) or bool(links) and not named(d.head)
+        if not named(d.row) or bool(links) and not named(d.head):
+            return True
+        return bool(links) and (d.row in self.rows_in_use) == (d.opcode == OP_ADD)
 
     def plan(self, d, read_error):
         build = self.build
@@ -316,8 +398,13 @@ class EngineModel:
         effects = []
         if uses_class:
             bucket, fp_folded, fp_exact = self.hashes.bucket(d.suffix, d.class_index)
-            indexes = self.hashes.filter_indexes(d.suffix, d.class_index)
+            indexes = [tuple(self.hashes.filter_indexes(d.suffix, d.class_index, self.keys[f]))
+                       for f in (FAMILY_A, FAMILY_B)]
         nocase = 1 if d.flags & FLAG_NOCASE else 0
+
+        def set_bits(number):
+            family = self.family[number]
+            return ("filter", FILTER_SET, number, family, indexes[family])
 
         if d.opcode == OP_ADD:
             slot = Slot(1, nocase, fp_folded if nocase else fp_exact, d.record)
@@ -332,7 +419,8 @@ class EngineModel:
                 new = Row.empty(build).with_slot(0, slot)
                 new = dataclasses.replace(new, next_valid=home.next_valid, next=home.next)
                 linked = dataclasses.replace(home, next_valid=1, next=self.extension(d.row))
-                writes = [("write", self.extension(d.row), new), ("write", bucket, linked)]
+                writes = [("write", self.extension(d.row), new), ("write", bucket, linked),
+                          ("row_in_use", d.row, True)]
             else:
                 target = bucket if d.row == ROW_NONE else self.extension(d.row)
                 row = self.row(target)
@@ -342,9 +430,9 @@ class EngineModel:
                 writes = [("write", target, row.with_slot(free[0], slot))]
             effects.append(("invalidate", d.record))
             effects += writes
-            effects.append(("filter", FILTER_SET, self.map[d.class_index], tuple(indexes)))
+            effects.append(set_bits(self.map[d.class_index]))
             if self.rebuilding == d.class_index:
-                effects.append(("filter", FILTER_SET, self.spare, tuple(indexes)))
+                effects.append(set_bits(self.spare))
         elif d.opcode == OP_DELETE:
             effects.append(("invalidate", d.record))
         elif d.opcode == OP_UNLINK and d.flags & FLAG_ROW_UNLINK:
@@ -356,6 +444,7 @@ class EngineModel:
             effects.append(("write", before,
                             dataclasses.replace(row, next_valid=removed.next_valid,
                                                 next=removed.next)))
+            effects.append(("row_in_use", d.row, False))
         elif d.opcode == OP_UNLINK:
             target = bucket if d.row == ROW_NONE else self.extension(d.row)
             row = self.row(target)
@@ -364,10 +453,13 @@ class EngineModel:
                 return ERR_NOT_FOUND, []
             effects.append(("write", target, row.with_slot(held[0], Slot())))
         elif d.opcode == OP_REBUILD:
-            effects.append(("filter", FILTER_CLEAR, self.spare, None))
+            if self.holds[self.spare]:
+                effects.append(("filter", FILTER_CLEAR, self.spare, None, None))
+            family = FAMILY_B if d.flags & FLAG_FAMILY else FAMILY_A
+            effects.append(("filter", FILTER_FAMILY, self.spare, family, None))
             effects.append(("rebuild", d.class_index))
         elif d.opcode == OP_INSERT:
-            effects.append(("filter", FILTER_SET, self.spare, tuple(indexes)))
+            effects.append(set_bits(self.spare))
         elif d.opcode == OP_SWAP:
             effects.append(("swap", d.class_index))
         return ERR_NONE, effects

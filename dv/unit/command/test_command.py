@@ -11,9 +11,11 @@ from command_host import Host, Workload, random_suffix, run_workload
 from dmsn_tb import rng, watchdog
 from engine_model import (ALL_ONES, ENGINE_IDLE, ENGINE_RUNNING, ENGINE_WAITING, ERR_CLASS,
                           ERR_FULL, ERR_GENERATION, ERR_HEAD, ERR_NONE, ERR_NOT_FOUND, ERR_OPCODE,
-                          ERR_REBUILD, ERR_RING_READ, ERROR_NAMES, FLAG_COMMIT, FLAG_NEW_ROW,
+                          ERR_REBUILD, ERR_RING_READ, ERROR_NAMES, FAMILY_A, FAMILY_B, FILTER_CLEAR,
+                          FILTER_FAMILY, FILTER_SET, FLAG_COMMIT, FLAG_FAMILY, FLAG_NEW_ROW,
                           FLAG_ROW_UNLINK, FRONT_DRAIN_CYCLES, OP_ADD, OP_INSERT, OP_NOP,
-                          OP_REBUILD, OP_SWAP, OP_UNLINK, ROW_NONE, Descriptor)
+                          OP_REBUILD, OP_SWAP, OP_UNLINK, ROW_NONE, ZERO_KEY, Descriptor,
+                          random_key)
 
 # ==========================================================================
 # Tests
@@ -23,7 +25,11 @@ from engine_model import (ALL_ONES, ENGINE_IDLE, ENGINE_RUNNING, ENGINE_WAITING,
 async def descriptor_sequence(dut):
     cocotb.start_soon(watchdog(dut.clk, 400000))
     random = rng(1)
-    bench = await start_bench(dut, random)
+
+    # Distinct keys in both banks, and now and then the same key written
+    # again, which flushes the prefetch buffer and changes no hash
+    bench = await start_bench(dut, random, keys=(random_key(random), random_key(random)),
+                              flush_rate=0.01)
     host = Host(bench, random)
 
     # Nothing happens before the sweep ends even with work posted
@@ -36,6 +42,8 @@ async def descriptor_sequence(dut):
 
     workload = Workload(host, random)
     await run_workload(host, workload, 300, 12)
+    dut._log.info("%d key flushes", len(bench.flush_cycles))
+    assert len(bench.flush_cycles) > 10
 
 
 @cocotb.test()
@@ -70,7 +78,7 @@ async def failure_codes(dut):
     first = workload.add(last, suffix, row=7, flags=FLAG_NEW_ROW, head=ROW_NONE)
     wrong = workload.add(last, suffix, row=9, flags=FLAG_NEW_ROW, head=ROW_NONE)
     await expect([first, wrong], ERR_HEAD)
-    await expect([Descriptor(OP_UNLINK, FLAG_ROW_UNLINK, last, 0, 9, 7, 0, suffix)], ERR_HEAD)
+    await expect([Descriptor(OP_UNLINK, FLAG_ROW_UNLINK, last, 0, 7, 7, 0, suffix)], ERR_HEAD)
 
     # FULL: one slot more than the home row holds
     suffix = random_suffix(random)
@@ -207,3 +215,238 @@ async def descriptor_check(dut, case):
     assert stops == expected, \
         f"stops {[ERROR_NAMES[s] for s in stops]}, expected {[ERROR_NAMES[e] for e in expected]}"
     assert host.model.failed == len(expected)
+
+
+# ==========================================================================
+# Key banks, families and claims
+# ==========================================================================
+
+def rebuild_of(class_index, keys, family, after=()):
+    """REBUILD naming a family, an INSERT for every key, the given descriptors and SWAP."""
+    flags = FLAG_FAMILY if family == FAMILY_B else 0
+    descriptors = [Descriptor(OP_REBUILD, flags, class_index)]
+    descriptors += [Descriptor(OP_INSERT, 0, class_index, suffix=k.suffix) for k in keys]
+    descriptors += list(after)
+    descriptors.append(Descriptor(OP_SWAP, 0, class_index))
+    return descriptors
+
+
+@cocotb.test()
+async def rebuild_family(dut):
+    cocotb.start_soon(watchdog(dut.clk, 100000))
+    random = rng(7)
+
+    # A slow clear, so that the layout build's REBUILD meets it too
+    bench = await start_bench(dut, random, keys=(random_key(random), random_key(random)),
+                              clear_cycles=100)
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    build = bench.build
+    model = host.model
+
+    rebuilt = build.classes - 1
+    keys = [workload.add(rebuilt) for _ in range(4)]
+    await host.run(keys)
+    spare = model.spare
+    old_filter = model.map[rebuilt]
+
+    # Family B on the spare, inserts and the class's adds hashed with bank B
+    during = workload.add(rebuilt)
+    after = workload.add(rebuilt)
+    first = len(bench.filter_writes)
+    await host.run(rebuild_of(rebuilt, keys, FAMILY_B, [during]) + [after])
+    writes = [w[1:] for w in bench.filter_writes[first:]]
+    assert writes[0] == (FILTER_FAMILY, spare, FAMILY_B, None), writes[0]
+    inserts = writes[1:1 + len(keys)]
+    for key, (op, number, family, indexes) in zip(keys, inserts):
+        assert (op, number, family) == (FILTER_SET, spare, FAMILY_B)
+        keyed = model.hashes.filter_indexes(key.suffix, rebuilt, bench.keys[FAMILY_B])
+        other = model.hashes.filter_indexes(key.suffix, rebuilt, bench.keys[FAMILY_A])
+        assert indexes == tuple(keyed) and keyed != other
+    live, spare_set = writes[1 + len(keys):3 + len(keys)]
+    assert live[1:3] == (old_filter, FAMILY_A) and spare_set[1:3] == (spare, FAMILY_B)
+    assert writes[-2] == (FILTER_CLEAR, old_filter, None, None), "SWAP clears the old filter"
+    assert writes[-1][1:3] == (spare, FAMILY_B), "ADD after SWAP"
+    assert bench.family[model.map[rebuilt]] == FAMILY_B
+
+    # Back to family A at once: REBUILD waits for the old filter's clear
+    assert bench.sweep is not None and bench.sweep[0] == old_filter
+    dropped = len(bench.dropped_clears)
+    first = len(bench.filter_writes)
+    await host.run(rebuild_of(rebuilt, keys, FAMILY_A))
+    assert len(bench.dropped_clears) == dropped + 1, "REBUILD asks for the running clear"
+    family_write = bench.filter_writes[first]
+    assert family_write[1:4] == (FILTER_FAMILY, old_filter, FAMILY_A)
+    assert family_write[0] > bench.dropped_clears[-1]
+    assert bench.family[model.map[rebuilt]] == FAMILY_A
+    assert not bench.errors, bench.errors[:3]
+
+
+@cocotb.test()
+async def key_flush_refetch(dut):
+    """A key write flushes prefetched descriptors, which are hashed again."""
+    cocotb.start_soon(watchdog(dut.clk, 100000))
+    random = rng(8)
+    bench = await start_bench(dut, random, keys=(random_key(random), ZERO_KEY))
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    build = bench.build
+    model = host.model
+
+    rebuilt = 0
+    keys = [workload.add(rebuilt) for _ in range(4)]
+    await host.run(keys)
+
+    # An ADD held at its row read while the rest is prefetched behind it
+    bench.tracker_ready = 0.0
+    held = workload.add(build.classes - 1)
+    descriptors = [held] + rebuild_of(rebuilt, keys, FAMILY_B)
+    new_key = random_key(random)
+    model.execute(held)
+    model.keys[FAMILY_B] = new_key
+    for descriptor in descriptors[1:]:
+        model.execute(descriptor)
+    await bench.feed(descriptors)
+    buffer_count = dut.u_command.u_fetch.buffer_count_q
+    await bench.wait_for(lambda: int(buffer_count.value) >= len(keys) + 1, 2000, "prefetch")
+    assert bench.executing[0] == OP_ADD
+    write = await bench.write_key(FAMILY_B, new_key)
+    assert write.accepted, "bank B is not in use"
+    flush_cycle = bench.flush_cycles[-1]
+    assert flush_cycle == write.cycle + 1
+    assert bench.consumer == model.consumer - len(descriptors)
+
+    bench.tracker_ready = 0.7
+    await bench.wait_for(lambda: bench.consumer == model.consumer and bench.state == ENGINE_IDLE,
+                         5000, "rebuild")
+    await ClockCycles(dut.clk, 4)
+    host.check_effects()
+    assert flush_cycle not in bench.take_cycles
+    inserts = [w for w in bench.filter_writes if w[1] == FILTER_SET and w[3] == FAMILY_B]
+    for key, insert in zip(keys, inserts):
+        stale = model.hashes.filter_indexes(key.suffix, rebuilt, ZERO_KEY)
+        assert insert[4] == tuple(model.hashes.filter_indexes(key.suffix, rebuilt, new_key))
+        assert insert[4] != tuple(stale)
+
+
+@cocotb.test()
+async def key_claims(dut):
+    """Claims from the cycle a descriptor is taken, checked every cycle by the bench."""
+    cocotb.start_soon(watchdog(dut.clk, 100000))
+    random = rng(9)
+    bench = await start_bench(dut, random, keys=(random_key(random), random_key(random)))
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    build = bench.build
+    model = host.model
+    rebuilt = 0
+
+    async def write_at_take(bank, descriptor, matrices):
+        model.execute(descriptor)
+        task = cocotb.start_soon(bench.write_key(bank, matrices, at_take=True))
+        bench.post([descriptor])
+        write = await task
+        await bench.wait_for(lambda: bench.consumer == model.consumer, 2000, "descriptor")
+        assert write.cycle == bench.take_cycles[-1]
+        return write
+
+    # Refused by the claim alone, since no filter holds bits yet
+    assert not any(bench.holds)
+    keys = [workload.add(rebuilt), workload.add(rebuilt)]
+    write = await write_at_take(FAMILY_A, keys[0], random_key(random))
+    assert not write.accepted, "ADD taken in the write's cycle claims bank A"
+
+    # The other bank is written in the cycle an ADD is taken, and the ADD
+    # keeps its hashes
+    new_key = random_key(random)
+    write = await write_at_take(FAMILY_B, keys[1], new_key)
+    assert write.accepted
+    model.keys[FAMILY_B] = new_key
+    await ClockCycles(dut.clk, 4)
+    host.check_effects()
+
+    # Both banks claimed by an ADD to the class under rebuild with family B
+    await host.run(rebuild_of(rebuilt, keys, FAMILY_B, [workload.add(rebuilt)]))
+    assert any(claim == 0b11 for _, claim in bench.claims)
+
+    # A failing ADD drops its claim as it stops
+    full = random_suffix(random)
+    stops = await host.run([workload.add(1, full) for _ in range(build.slots + 1)])
+    assert stops == [ERR_FULL]
+
+    # Bank A frees once the retired filters are cleared, bank B holds bits
+    for class_index in range(build.classes):
+        if class_index != rebuilt:
+            live = [d for d in host.accepted if d.opcode == OP_ADD and d.class_index == class_index]
+            await host.run(rebuild_of(class_index, live, FAMILY_B))
+    await bench.wait_for(lambda: bench.sweep is None, 1000, "last clear")
+    assert not (await bench.write_key(FAMILY_B, random_key(random))).accepted
+    write = await bench.write_key(FAMILY_A, random_key(random))
+    assert write.accepted, f"bank A in use: holds {bench.holds}, families {bench.family}"
+    assert not bench.errors, bench.errors[:3]
+
+
+@cocotb.test()
+async def key_rotation(dut):
+    """Every class rebuilt into the other family and back, with adds in between."""
+    cocotb.start_soon(watchdog(dut.clk, 400000))
+    random = rng(11)
+    bench = await start_bench(dut, random, keys=(random_key(random), ZERO_KEY), clear_cycles=100)
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    build = bench.build
+    model = host.model
+
+    adds = [workload.add() for _ in range(6 * build.classes)]
+    await host.run(adds)
+    live = list(host.accepted)
+
+    for family in (FAMILY_B, FAMILY_A):
+        key = random_key(random)
+        write = await bench.write_key(family, key)
+        assert write.accepted, f"bank {family} in use"
+        await ClockCycles(dut.clk, 2)
+        model.keys[family] = key
+
+        # One batch, so that every REBUILD follows a SWAP at once
+        descriptors = []
+        for class_index in range(build.classes):
+            keys = [d for d in live if d.class_index == class_index]
+            between = [workload.add(class_index)]
+            descriptors += rebuild_of(class_index, keys, family, between)
+            descriptors.append(workload.add(class_index))
+        host.accepted = []
+        assert await host.run(descriptors) == []
+        live += [d for d in host.accepted if d.opcode == OP_ADD]
+        assert all(bench.family[model.map[c]] == family for c in range(build.classes))
+        await bench.wait_for(lambda: bench.sweep is None, 1000, "last clear")
+        other = 1 - family
+        assert not any(bench.holds[f] and bench.family[f] == other
+                       for f in range(build.classes + 1)), "old family still holds bits"
+        dut._log.info("rotated to family %d, %d clear requests dropped", family,
+                      len(bench.dropped_clears))
+    assert bench.dropped_clears, "no REBUILD met a running clear"
+    assert not bench.errors, bench.errors[:3]
+
+
+@cocotb.test()
+async def empty_filter_retired(dut):
+    """SWAP of a class that never set a bit retires its filter without a clear."""
+    cocotb.start_soon(watchdog(dut.clk, 50000))
+    random = rng(12)
+    bench = await start_bench(dut, random, keys=(random_key(random), random_key(random)))
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    model = host.model
+    empty = 0
+    other = bench.build.classes - 1
+
+    keys = [workload.add(other) for _ in range(3)]
+    await host.run(keys)
+    retired = model.map[empty]
+    first = len(bench.filter_writes)
+    await host.run(rebuild_of(empty, [], FAMILY_B) + rebuild_of(other, keys, FAMILY_B))
+    writes = [w[1:3] for w in bench.filter_writes[first:]]
+    assert (FILTER_CLEAR, retired) not in writes, "empty filter cleared"
+    assert writes[1] == (FILTER_FAMILY, retired), "REBUILD takes the empty filter at once"
+    assert not bench.errors, bench.errors[:3]
