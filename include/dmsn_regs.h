@@ -32,14 +32,21 @@
 #define DMSN_FILTER_MAP            0x050u
 #define DMSN_SNAPSHOT              0x054u
 #define DMSN_VERSION               0x058u
+#define DMSN_KEY_STATUS            0x05Cu
 #define DMSN_COUNTERS              0x100u
+#define DMSN_KEY_A                 0x200u
+#define DMSN_KEY_B                 0x280u
 
 /* Counter n, low word then high word */
 #define DMSN_COUNTER_LO(n)         (DMSN_COUNTERS + 8u * (n))
 #define DMSN_COUNTER_HI(n)         (DMSN_COUNTERS + 8u * (n) + 4u)
 
+/* Key word of distance d in a bank (DMSN_KEY_A or DMSN_KEY_B), L then U */
+#define DMSN_KEY_LO(bank, d)       ((bank) + 8u * (d))
+#define DMSN_KEY_HI(bank, d)       ((bank) + 8u * (d) + 4u)
+
 #define DMSN_ID_VALUE              0x444D534Eu
-#define DMSN_VERSION_VALUE         0x00000100u
+#define DMSN_VERSION_VALUE         0x00000101u
 
 /* ========================================================================== */
 /* Register fields                                                            */
@@ -91,6 +98,20 @@
 #define DMSN_VERSION_MINOR_MASK          0x000000FFu
 #define DMSN_VERSION_MAJOR_SHIFT         8u
 #define DMSN_VERSION_MAJOR_MASK          0x0000FF00u
+
+/* KEY_STATUS: banks in use, family and holds-bits flag of filter f */
+#define DMSN_KEY_STATUS_IN_USE_A         0x00000001u
+#define DMSN_KEY_STATUS_IN_USE_B         0x00000002u
+#define DMSN_KEY_STATUS_FAMILY_SHIFT     4u
+#define DMSN_KEY_STATUS_HOLDS_SHIFT      16u
+#define DMSN_KEY_STATUS_FAMILY(f)        (1u << (DMSN_KEY_STATUS_FAMILY_SHIFT + (f)))
+#define DMSN_KEY_STATUS_HOLDS(f)         (1u << (DMSN_KEY_STATUS_HOLDS_SHIFT + (f)))
+
+/* Key words: bit of L[r][c] (r > c) in the low word, U[r][c] (r < c) in the high */
+#define DMSN_KEY_DISTANCES               16u
+#define DMSN_KEY_WORD_MASK               0x0FFFFFFFu
+#define DMSN_KEY_LOWER_BIT(r, c)         ((r) * ((r) - 1u) / 2u + (c))
+#define DMSN_KEY_UPPER_BIT(r, c)         ((c) * ((c) - 1u) / 2u + (r))
 
 /* ========================================================================== */
 /* Interrupt causes (INT_STATUS and INT_ENABLE bits)                          */
@@ -151,7 +172,8 @@
 #define DMSN_DESC_FLAG_NOCASE            0x02u
 #define DMSN_DESC_FLAG_NEW_ROW           0x04u
 #define DMSN_DESC_FLAG_ROW_UNLINK        0x08u
-#define DMSN_DESC_FLAGS_RESERVED         0xF0u
+#define DMSN_DESC_FLAG_FAMILY_B          0x10u
+#define DMSN_DESC_FLAGS_RESERVED         0xE0u
 
 /* Row and head value for the home row or no row */
 #define DMSN_ROW_NONE                    0xFFFFu

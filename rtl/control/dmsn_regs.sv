@@ -30,6 +30,11 @@ module dmsn_regs
     output config_t                             regs_config,
     output logic                                regs_command_restart,
     input  engine_status_t                      command_regs_status,
+    output key_banks_t                          regs_key,
+    output logic                                regs_command_key_flush,
+    input  bank_flags_t                         command_regs_key_claim,
+    input  filter_flags_t                       bloom_regs_family,
+    input  filter_flags_t                       bloom_regs_holds,
     input  gen_t                                release_regs_oldest_gen,
     input  counter_steps_t                      counts,
     input  causes_t                             causes,
@@ -65,7 +70,9 @@ module dmsn_regs
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_FILTER_MAP = 12'h050;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_SNAPSHOT = 12'h054;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_VERSION = 12'h058;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEY_STATUS = 12'h05c;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS = 12'h100;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEYS = 12'h200;
 
   localparam word_t ID_VALUE = 32'h444d534e;
   localparam word_t BUILD_VALUE = {16'(TRACKER_ENTRIES), 4'd0, 4'(CLASSES), 8'(BEAT_BYTES)};
@@ -80,6 +87,15 @@ module dmsn_regs
   localparam int CTRL_FIRST_MATCH = 1;
   localparam int CTRL_ENGINE_ENABLE = 2;
   localparam int CTRL_ENGINE_RESTART = 3;
+
+  localparam int KEY_STATUS_IN_USE = 0;
+  localparam int KEY_STATUS_FAMILY = 4;
+  localparam int KEY_STATUS_HOLDS = 16;
+
+  // Key word address: bank in bit 7, distance in 6:3, upper triangle in 2
+  localparam int KEY_BANK_BIT = 7;
+  localparam int KEY_DISTANCE_LSB = 3;
+  localparam int KEY_UPPER_BIT = 2;
 
   function automatic word_t merge(input word_t old_value, input word_t data,
                                   input logic [3:0] strobe);
@@ -107,6 +123,7 @@ module dmsn_regs
   logic                       address_held_next;
   logic                       data_held_next;
   logic                       write_known;
+  logic                       key_write_refused;
 
   assign write_fire = address_held_q && data_held_q && !bvalid_q;
 
@@ -140,7 +157,7 @@ module dmsn_regs
       wready_q       <= !data_held_next;
       if (write_fire) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= write_known ? RESP_OKAY : RESP_SLVERR;
+        bresp_q  <= (write_known && !key_write_refused) ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
       end
@@ -183,9 +200,13 @@ module dmsn_regs
   logic                        drain_reached_q;
   word_t                       write_merged;
   logic                        write_counter;
+  logic                        write_key;
+  logic                        write_key_bank;
+  logic    [     FAMILIES-1:0] bank_in_use;
 
   assign write_counter = (write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_COUNTERS[AXIL_ADDR_BITS-1:8])
                       && (write_address_q[7:3] < COUNTER_WORDS);
+  assign write_key = write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_KEYS[AXIL_ADDR_BITS-1:8];
 
   always_comb begin
     write_known = 1'b1;
@@ -195,9 +216,9 @@ module dmsn_regs
       ADDRESS_RING_BASE_HI, ADDRESS_RING_SIZE, ADDRESS_RING_PRODUCER, ADDRESS_RING_CONSUMER,
       ADDRESS_CHAIN_LIMIT, ADDRESS_DRAIN_GEN_LO, ADDRESS_DRAIN_GEN_HI, ADDRESS_CUR_GEN_LO,
       ADDRESS_CUR_GEN_HI, ADDRESS_OLDEST_GEN_LO, ADDRESS_OLDEST_GEN_HI, ADDRESS_FILTER_MAP,
-      ADDRESS_SNAPSHOT, ADDRESS_VERSION:
+      ADDRESS_SNAPSHOT, ADDRESS_VERSION, ADDRESS_KEY_STATUS:
       write_known = 1'b1;
-      default: write_known = write_counter;
+      default: write_known = write_counter || write_key;
     endcase
   end
 
@@ -341,13 +362,16 @@ module dmsn_regs
   word_t                      oldest_gen_high_q;
   word_t                      filter_map_word;
   word_t                      status_word;
+  word_t                      key_status_word;
   logic  [               4:0] counter_index;
   logic                       read_counter;
+  logic                       read_key;
 
   assign read_fire = read_held_q && !rvalid_q;
   assign read_counter = (read_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_COUNTERS[AXIL_ADDR_BITS-1:8])
                      && (read_address_q[7:3] < COUNTER_WORDS);
   assign counter_index = read_address_q[7:3];
+  assign read_key = read_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_KEYS[AXIL_ADDR_BITS-1:8];
 
   always_comb begin
     read_held_next = read_held_q;
@@ -366,6 +390,10 @@ module dmsn_regs
     status_word = {
       24'd0, 4'(command_regs_status.error), 2'(command_regs_status.state), 1'b0, init_done
     };
+    key_status_word = '0;
+    key_status_word[KEY_STATUS_IN_USE+:FAMILIES] = bank_in_use;
+    key_status_word[KEY_STATUS_FAMILY+:FILTERS] = bloom_regs_family;
+    key_status_word[KEY_STATUS_HOLDS+:FILTERS] = bloom_regs_holds;
   end
 
   always_comb begin
@@ -395,8 +423,9 @@ module dmsn_regs
       ADDRESS_FILTER_MAP:    read_value = filter_map_word;
       ADDRESS_SNAPSHOT:      read_value = '0;
       ADDRESS_VERSION:       read_value = VERSION_VALUE;
+      ADDRESS_KEY_STATUS:    read_value = key_status_word;
       default: begin
-        read_known = read_counter;
+        read_known = read_counter || read_key;
         for (int n = 0; n < COUNTERS; n++) begin
           if (read_known && int'(counter_index) == n) begin
             read_value = read_address_q[2] ? counters_regs_snapshot[n][63:32]
@@ -447,5 +476,95 @@ module dmsn_regs
   assign s_axil_rvalid  = rvalid_q;
   assign s_axil_rdata   = rdata_q;
   assign s_axil_rresp   = rresp_q;
+
+  // ==========================================================================
+  // Key banks
+  // ==========================================================================
+
+  typedef logic [KEY_TRIANGLE_BITS-1:0] triangle_t;
+  typedef triangle_t [FAMILIES-1:0][DISTANCES-1:0] triangles_t;
+  typedef logic [$clog2(DISTANCES)-1:0] distance_t;
+
+  localparam key_matrix_t KEY_IDENTITY = key_matrix_t'(64'h8040_2010_0804_0201);
+
+  // K = L U over GF(2), both triangles with a unit diagonal
+  function automatic key_matrix_t key_matrix(input triangle_t lower, input triangle_t upper);
+    key_matrix_t lower_rows;
+    key_matrix_t upper_columns;
+    key_matrix_t result;
+    lower_rows    = KEY_IDENTITY;
+    upper_columns = KEY_IDENTITY;
+    for (int r = 1; r < 8; r++) begin
+      for (int c = 0; c < r; c++) begin
+        lower_rows[r][c]    = lower[r*(r-1)/2+c];
+        upper_columns[r][c] = upper[r*(r-1)/2+c];
+      end
+    end
+    for (int r = 0; r < 8; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        result[r][c] = ^(lower_rows[r] & upper_columns[c]);
+      end
+    end
+    return result;
+  endfunction
+
+  triangles_t  key_lower_q;
+  triangles_t  key_upper_q;
+  key_banks_t  key_q;
+  logic        key_flush_q;
+  logic        key_write_accept;
+  distance_t   write_key_distance;
+  logic        write_key_upper;
+  triangle_t   write_key_stored;
+  triangle_t   write_key_merged;
+  triangle_t   key_lower_next;
+  triangle_t   key_upper_next;
+  key_matrix_t key_matrix_next;
+
+  assign write_key_bank = write_address_q[KEY_BANK_BIT];
+  assign write_key_distance = write_address_q[KEY_DISTANCE_LSB+:$bits(distance_t)];
+  assign write_key_upper = write_address_q[KEY_UPPER_BIT];
+
+  // A key write to a bank in use is refused
+  assign bank_in_use[FAMILY_A] = |(bloom_regs_holds & ~bloom_regs_family)
+                              || command_regs_key_claim[FAMILY_A];
+  assign bank_in_use[FAMILY_B] = |(bloom_regs_holds & bloom_regs_family)
+                              || command_regs_key_claim[FAMILY_B];
+  assign key_write_refused = write_key && bank_in_use[write_key_bank];
+  assign key_write_accept = write_fire && write_key && !key_write_refused;
+
+  // Strobes merge into the stored triangle, and the matrix is formed from the
+  // merged word and the other triangle of the same distance
+  always_comb begin
+    key_lower_next   = key_lower_q[write_key_bank][write_key_distance];
+    key_upper_next   = key_upper_q[write_key_bank][write_key_distance];
+    write_key_stored = write_key_upper ? key_upper_next : key_lower_next;
+    write_key_merged = triangle_t'(merge(word_t'(write_key_stored), write_data_q, write_strobe_q));
+    if (write_key_upper) begin
+      key_upper_next = write_key_merged;
+    end else begin
+      key_lower_next = write_key_merged;
+    end
+    key_matrix_next = key_matrix(key_lower_next, key_upper_next);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_lower_q <= '0;
+      key_upper_q <= '0;
+      key_q       <= key_banks_t'({FAMILIES * DISTANCES{KEY_IDENTITY}});
+      key_flush_q <= 1'b0;
+    end else begin
+      key_flush_q <= key_write_accept;
+      if (key_write_accept) begin
+        key_lower_q[write_key_bank][write_key_distance] <= key_lower_next;
+        key_upper_q[write_key_bank][write_key_distance] <= key_upper_next;
+        key_q[write_key_bank][write_key_distance]       <= key_matrix_next;
+      end
+    end
+  end
+
+  assign regs_key               = key_q;
+  assign regs_command_key_flush = key_flush_q;
 
 endmodule

@@ -45,11 +45,17 @@ module dmsn_regs_tb
     input  logic [                GEN_BITS-1:0] oldest_gen,
     input  logic [COUNTERS*COUNT_STEP_BITS-1:0] counts,
     input  logic [                  CAUSES-1:0] causes,
-    output logic                                irq
+    output logic                                irq,
+    output logic [   FAMILIES*DISTANCES*64-1:0] key,
+    output logic                                key_flush,
+    input  logic [                FAMILIES-1:0] key_claim,
+    input  logic [                 FILTERS-1:0] family,
+    input  logic [                 FILTERS-1:0] holds
 );
 
   config_t        regs_config;
   engine_status_t command_regs_status;
+  key_banks_t     regs_key;
 
   assign command_regs_status = '{
           state: engine_state_e'(status_state),
@@ -85,6 +91,11 @@ module dmsn_regs_tb
       .regs_config            (regs_config),
       .regs_command_restart   (restart),
       .command_regs_status    (command_regs_status),
+      .regs_key               (regs_key),
+      .regs_command_key_flush (key_flush),
+      .command_regs_key_claim (key_claim),
+      .bloom_regs_family      (family),
+      .bloom_regs_holds       (holds),
       .release_regs_oldest_gen(oldest_gen),
       .counts                 (counter_steps_t'(counts)),
       .causes                 (causes_t'(causes)),
@@ -100,5 +111,6 @@ module dmsn_regs_tb
   assign ring_producer    = regs_config.ring_producer;
   assign chain_limit      = regs_config.chain_limit;
   assign drain_gen        = regs_config.drain_gen;
+  assign key              = regs_key;
 
 endmodule

@@ -36,7 +36,10 @@ OLDEST_GEN_HI = 0x04C
 FILTER_MAP = 0x050
 SNAPSHOT = 0x054
 VERSION = 0x058
+KEY_STATUS = 0x05C
 COUNTER_BASE = 0x100
+KEY_A = 0x200
+KEY_B = 0x280
 COUNTERS = 20
 CAUSES = 5
 CAUSE_DRAIN_REACHED = 2
@@ -44,6 +47,9 @@ STEP_BITS = 7
 
 # Small build: 8 bytes per beat, 8 classes, 32 tracker entries
 SMALL_BUILD = 8 | 8 << 8 | 32 << 16
+FILTERS = 9
+BANKS = 2
+DISTANCES = 16
 
 RESET_VALUES = {
     ID: 0x444D534E,
@@ -68,7 +74,8 @@ RESET_VALUES = {
     OLDEST_GEN_HI: 0,
     FILTER_MAP: 0x76543210,
     SNAPSHOT: 0,
-    VERSION: 0x0100,
+    VERSION: 0x0101,
+    KEY_STATUS: 0,
 }
 
 # Read-write registers and their writable bits
@@ -85,6 +92,67 @@ WRITABLE = {
     DRAIN_GEN_LO: 0xFFFFFFFF,
     DRAIN_GEN_HI: 0xFFFFFFFF,
 }
+
+
+# ============================================================================
+# Key banks
+# ============================================================================
+
+def key_address(bank, distance, high):
+    return (KEY_A, KEY_B)[bank] + 8 * distance + 4 * high
+
+
+def key_matrix(low, high):
+    """K = L U over GF(2) as rows of column bits, from the two key words."""
+    lower = [[int(r == c) for c in range(8)] for r in range(8)]
+    upper = [[int(r == c) for c in range(8)] for r in range(8)]
+    for r in range(8):
+        for c in range(r):
+            lower[r][c] = low >> (r * (r - 1) // 2 + c) & 1
+    for c in range(8):
+        for r in range(c):
+            upper[r][c] = high >> (c * (c - 1) // 2 + r) & 1
+    return [[sum(lower[r][k] & upper[k][c] for k in range(8)) % 2 for c in range(8)]
+            for r in range(8)]
+
+
+def matrix_bits(matrix):
+    """Packed key_matrix_t: row r in bits 8r+7:8r, column c at bit c of the row."""
+    return sum(matrix[r][c] << (8 * r + c) for r in range(8) for c in range(8))
+
+
+def banks_in_use(claim, family, holds):
+    in_use = claim
+    for f in range(FILTERS):
+        if holds >> f & 1:
+            in_use |= 1 << (family >> f & 1)
+    return in_use
+
+
+class KeyModel:
+    """Stored key words of both banks and the matrices they give."""
+
+    def __init__(self):
+        self.words = [[[0, 0] for _ in range(DISTANCES)] for _ in range(BANKS)]
+
+    def write(self, bank, distance, high, value, strobe):
+        mask = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+        old = self.words[bank][distance][high]
+        self.words[bank][distance][high] = (old & ~mask | value & mask) & 0x0FFFFFFF
+
+    def packed(self):
+        value = 0
+        for bank in range(BANKS):
+            for distance in range(DISTANCES):
+                low, high = self.words[bank][distance]
+                value |= matrix_bits(key_matrix(low, high)) << (64 * (DISTANCES * bank + distance))
+        return value
+
+
+def drive_use(dut, claim, family, holds):
+    dut.key_claim.value = claim
+    dut.family.value = family
+    dut.holds.value = holds
 
 
 class RegsBench:
@@ -154,6 +222,7 @@ def drive_inputs(dut):
     dut.oldest_gen.value = 0
     dut.counts.value = 0
     dut.causes.value = 0
+    drive_use(dut, 0, 0, 0)
 
 
 async def start(dut):
@@ -178,6 +247,8 @@ async def reset_values(dut):
     assert int(dut.chain_limit.value) == 4
     assert int(dut.drain_gen.value) == (1 << 64) - 1
     assert int(dut.irq.value) == 0
+    assert int(dut.key.value) == KeyModel().packed(), "both banks hold the identity"
+    assert int(dut.key_flush.value) == 0
 
 
 @cocotb.test()
@@ -216,7 +287,8 @@ async def read_write_and_strobes(dut):
     assert int(dut.drain_gen.value) == expected[DRAIN_GEN_HI] << 32 | expected[DRAIN_GEN_LO]
 
     # Read-only registers ignore writes, SNAPSHOT reads 0
-    for address in (ID, BUILD, STATUS, RING_CONSUMER, CUR_GEN_LO, FILTER_MAP, SNAPSHOT, VERSION):
+    for address in (ID, BUILD, STATUS, RING_CONSUMER, CUR_GEN_LO, FILTER_MAP, SNAPSHOT, VERSION,
+                    KEY_STATUS):
         before = await bench.read_ok(address)
         await bench.write_ok(address, 0xA5A5A5A5)
         assert await bench.read_ok(address) == before
@@ -386,9 +458,10 @@ async def unmapped_slverr(dut):
     cocotb.start_soon(watchdog(dut.clk, 20000))
     random = rng(4)
     bench = await start(dut)
-    unmapped = [0x05C, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x200, 0x800, 0xFFC]
+    unmapped = [0x060, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x300, 0x800, 0xFFC]
     unmapped += [random.randrange(0x60, 0x100) & ~3 for _ in range(5)]
-    unmapped += [random.randrange(0x1A0, 0x1000) & ~3 for _ in range(5)]
+    unmapped += [random.randrange(0x1A0, 0x200) & ~3 for _ in range(3)]
+    unmapped += [random.randrange(0x300, 0x1000) & ~3 for _ in range(5)]
     for address in unmapped:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read 0x{address:03x} answered {resp}"
@@ -474,7 +547,8 @@ async def c_header_agrees(dut):
         "CHAIN_LIMIT": CHAIN_LIMIT, "DRAIN_GEN_LO": DRAIN_GEN_LO, "DRAIN_GEN_HI": DRAIN_GEN_HI,
         "CUR_GEN_LO": CUR_GEN_LO, "CUR_GEN_HI": CUR_GEN_HI, "OLDEST_GEN_LO": OLDEST_GEN_LO,
         "OLDEST_GEN_HI": OLDEST_GEN_HI, "FILTER_MAP": FILTER_MAP, "SNAPSHOT": SNAPSHOT,
-        "VERSION": VERSION, "COUNTERS": COUNTER_BASE,
+        "VERSION": VERSION, "KEY_STATUS": KEY_STATUS, "COUNTERS": COUNTER_BASE,
+        "KEY_A": KEY_A, "KEY_B": KEY_B,
     }
     counters = ["PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES",
                 "BUCKET_HITS", "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS",
@@ -491,22 +565,49 @@ async def c_header_agrees(dut):
     expected.update({f"DMSN_ERR_{name}": n for n, name in enumerate(errors)})
     expected.update({f"DMSN_OP_{name}": n for n, name in enumerate(opcodes)})
     expected.update({
-        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0100,
+        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0101,
         "DMSN_VERSION_MAJOR_SHIFT": 8, "DMSN_VERSION_MAJOR_MASK": 0xFF00,
         "DMSN_VERSION_MINOR_SHIFT": 0, "DMSN_VERSION_MINOR_MASK": 0xFF,
-        "DMSN_DESC_FLAGS_RESERVED": 0xF0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
+        "DMSN_DESC_FLAGS_RESERVED": 0xE0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
         "DMSN_DESC_CLASS": 2, "DMSN_DESC_RECORD": 4, "DMSN_DESC_ROW": 6, "DMSN_DESC_HEAD": 8,
         "DMSN_DESC_GENERATION": 16, "DMSN_DESC_SUFFIX": 48, "DMSN_DESC_FLAG_COMMIT": 1,
         "DMSN_DESC_FLAG_NOCASE": 2, "DMSN_DESC_FLAG_NEW_ROW": 4, "DMSN_DESC_FLAG_ROW_UNLINK": 8,
+        "DMSN_DESC_FLAG_FAMILY_B": 0x10,
         "DMSN_ROW_NONE": 0xFFFF, "DMSN_CTRL_SCAN_ENABLE": 1, "DMSN_CTRL_FIRST_MATCH": 2,
         "DMSN_CTRL_ENGINE_ENABLE": 4, "DMSN_CTRL_ENGINE_RESTART": 8,
         "DMSN_STATUS_INIT_DONE": 1, "DMSN_STATUS_ENGINE_SHIFT": 2,
         "DMSN_STATUS_ENGINE_MASK": 0xC, "DMSN_STATUS_ERROR_SHIFT": 4,
-        "DMSN_STATUS_ERROR_MASK": 0xF0,
+        "DMSN_STATUS_ERROR_MASK": 0xF0, "DMSN_KEY_STATUS_IN_USE_A": 1,
+        "DMSN_KEY_STATUS_IN_USE_B": 2, "DMSN_KEY_STATUS_FAMILY_SHIFT": 4,
+        "DMSN_KEY_STATUS_HOLDS_SHIFT": 16, "DMSN_KEY_DISTANCES": DISTANCES,
+        "DMSN_KEY_WORD_MASK": 0x0FFFFFFF,
     })
     wrong = {name: (defines.get(name), value) for name, value in expected.items()
              if defines.get(name) != value}
     assert not wrong, f"header differs: {wrong}"
+
+    # Function-like macros, evaluated with unsigned suffixes dropped
+    macros = {name: (arguments, body) for name, arguments, body
+              in re.findall(r"#define\s+(DMSN_\w+)\(([^)]*)\)\s+(.+)", text)}
+
+    def expand(name, *values):
+        arguments, body = macros[name]
+        names = [argument.strip() for argument in arguments.split(",")]
+        body = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)u\b", r"\1", body).replace("/", "//")
+        body = re.sub(r"\b(DMSN_\w+)\b", lambda m: str(defines.get(m.group(1), m.group(1))), body)
+        return eval(body, {}, dict(zip(names, values)))
+
+    for bank, base in enumerate((KEY_A, KEY_B)):
+        for distance in range(DISTANCES):
+            assert expand("DMSN_KEY_LO", base, distance) == key_address(bank, distance, 0)
+            assert expand("DMSN_KEY_HI", base, distance) == key_address(bank, distance, 1)
+    for f in range(FILTERS):
+        assert expand("DMSN_KEY_STATUS_FAMILY", f) == 1 << (4 + f)
+        assert expand("DMSN_KEY_STATUS_HOLDS", f) == 1 << (16 + f)
+    for r in range(8):
+        for c in range(r):
+            assert expand("DMSN_KEY_LOWER_BIT", r, c) == r * (r - 1) // 2 + c
+            assert expand("DMSN_KEY_UPPER_BIT", c, r) == r * (r - 1) // 2 + c
 
 
 @cocotb.test()
@@ -561,3 +662,281 @@ async def write_channels_apart(dut):
     dut.s_axil_bready.value = 0
     await ClockCycles(dut.clk, 2)
     assert int(dut.s_axil_bvalid.value) == 0
+
+
+@cocotb.test()
+async def key_matrix_model(dut):
+    """The model's L U on single entries, and every key matrix invertible."""
+    identity = [[int(r == c) for c in range(8)] for r in range(8)]
+    assert key_matrix(0, 0) == identity
+    # L[1][0] alone adds row 0 into row 1, U[0][1] alone adds column 0 into column 1
+    assert key_matrix(1, 0)[1][:2] == [1, 1] and key_matrix(1, 0)[0][:2] == [1, 0]
+    assert key_matrix(0, 1)[0][:2] == [1, 1] and key_matrix(0, 1)[1][:2] == [0, 1]
+    # L[7][6] and U[6][7] are the last entries of their words
+    assert key_matrix(1 << 27, 0)[7][6] == 1
+    assert key_matrix(0, 1 << 27)[6][7] == 1
+    # Every key gives an invertible matrix
+    random = rng(10)
+    for _ in range(200):
+        rows = [sum(bit << c for c, bit in enumerate(row))
+                for row in key_matrix(random.getrandbits(32), random.getrandbits(32))]
+        rank = 0
+        for column in range(8):
+            pivot = next((i for i in range(rank, 8) if rows[i] >> column & 1), None)
+            if pivot is None:
+                continue
+            rows[rank], rows[pivot] = rows[pivot], rows[rank]
+            for i in range(8):
+                if i != rank and rows[i] >> column & 1:
+                    rows[i] ^= rows[rank]
+            rank += 1
+        assert rank == 8
+
+
+@cocotb.test()
+async def key_write_accept_refuse(dut):
+    """Key writes against driven bank use, with strobes, status, matrices and flushes."""
+    cocotb.start_soon(watchdog(dut.clk, 60000))
+    random = rng(11)
+    bench = await start(dut)
+    model = KeyModel()
+    flushes = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.key_flush.value):
+                flushes.append(1)
+
+    cocotb.start_soon(watch())
+    accepted = refused = 0
+    for step in range(400):
+        # Filters mostly empty so that both outcomes are frequent
+        holds = random.getrandbits(FILTERS) if random.random() < 0.4 else 0
+        holds &= random.getrandbits(FILTERS)
+        family = random.getrandbits(FILTERS)
+        claim = random.getrandbits(BANKS) if random.random() < 0.3 else 0
+        await FallingEdge(dut.clk)
+        drive_use(dut, claim, family, holds)
+        in_use = banks_in_use(claim, family, holds)
+
+        bank = random.randrange(BANKS)
+        distance = random.randrange(DISTANCES)
+        high = random.randrange(2)
+        value = random.getrandbits(32)
+        address = key_address(bank, distance, high)
+        shape = random.randrange(3)
+        if shape == 0:
+            resp = await bench.write(address, value)
+            strobe = 0xF
+        elif shape == 1:
+            lane = random.randrange(4)
+            resp = await bench.write(address + lane, value & 0xFF, 1)
+            value <<= 8 * lane
+            strobe = 1 << lane
+        else:
+            lane = random.choice((0, 2))
+            resp = await bench.write(address + lane, value & 0xFFFF, 2)
+            value <<= 8 * lane
+            strobe = 0x3 << lane
+        if in_use >> bank & 1:
+            assert resp == AxiResp.SLVERR, f"step {step}: bank {bank} in use answered {resp}"
+            refused += 1
+        else:
+            assert resp == AxiResp.OKAY, f"step {step}: write to free bank {bank} answered {resp}"
+            model.write(bank, distance, high, value, strobe)
+            accepted += 1
+        assert int(dut.key.value) == model.packed(), f"step {step}: key matrices differ"
+
+        if step % 8 == 0:
+            status = await bench.read_ok(KEY_STATUS)
+            assert status == in_use | family << 4 | holds << 16, \
+                f"step {step}: KEY_STATUS 0x{status:08x}"
+            assert await bench.read_ok(address) == 0, "key words read as 0"
+
+    await ClockCycles(dut.clk, 3)
+    assert len(flushes) == accepted, f"{len(flushes)} flushes for {accepted} accepted writes"
+    assert accepted > 100 and refused > 50, f"{accepted} accepted, {refused} refused"
+
+    # Write-only: every key word reads 0 with OKAY
+    drive_use(dut, 0, 0, 0)
+    for bank in range(BANKS):
+        for distance in range(DISTANCES):
+            for high in range(2):
+                value, resp = await bench.read(key_address(bank, distance, high))
+                assert resp == AxiResp.OKAY and value == 0
+
+
+@cocotb.test()
+async def key_word_layout(dut):
+    """One entry at a time, bits 31:28 ignored, other words and bank untouched."""
+    cocotb.start_soon(watchdog(dut.clk, 40000))
+    bench = await start(dut)
+    model = KeyModel()
+    identity = matrix_bits(key_matrix(0, 0))
+
+    def matrix_of(bank, distance):
+        return int(dut.key.value) >> (64 * (DISTANCES * bank + distance)) & (1 << 64) - 1
+
+    for bank, distance in ((0, 0), (1, 15), (0, 7)):
+        for high in range(2):
+            for bit in range(28):
+                await bench.write_ok(key_address(bank, distance, high), 0xF0000000 | 1 << bit)
+                model.write(bank, distance, high, 1 << bit, 0xF)
+                # With one entry set the product is that triangle alone
+                r = next(r for r in range(1, 8) if r * (r + 1) // 2 > bit)
+                c = bit - r * (r - 1) // 2
+                row, column = (r, c) if not high else (c, r)
+                expected = identity | 1 << (8 * row + column)
+                assert matrix_of(bank, distance) == expected, \
+                    f"bank {bank} distance {distance} {'high' if high else 'low'} bit {bit}"
+            await bench.write_ok(key_address(bank, distance, high), 0xF0000000)
+            model.write(bank, distance, high, 0, 0xF)
+        assert int(dut.key.value) == model.packed()
+
+    # Both words set give the product, not the sum
+    await bench.write_ok(key_address(1, 3, 0), 0x0FFFFFFF)
+    await bench.write_ok(key_address(1, 3, 1), 0x0FFFFFFF)
+    model.write(1, 3, 0, 0x0FFFFFFF, 0xF)
+    model.write(1, 3, 1, 0x0FFFFFFF, 0xF)
+    assert matrix_of(1, 3) == matrix_bits(key_matrix(0x0FFFFFFF, 0x0FFFFFFF))
+    assert int(dut.key.value) == model.packed()
+
+
+async def hand_write(dut, address, data, strobe, decision_use, other_use):
+    """One write driven by hand; bank use given for its decision cycle and around it.
+
+    Returns the response with the key and flush seen before and after the decision.
+    """
+    drive_use(dut, *other_use)
+    await FallingEdge(dut.clk)
+    assert int(dut.s_axil_awready.value) and int(dut.s_axil_wready.value)
+    assert int(dut.s_axil_bvalid.value) == 0
+    dut.s_axil_awaddr.value = address
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = data
+    dut.s_axil_wstrb.value = strobe
+    dut.s_axil_wvalid.value = 1
+
+    # Both channels are taken at the next edge, and the write is decided in
+    # the cycle after it
+    await FallingEdge(dut.clk)
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    drive_use(dut, *decision_use)
+    key_before = int(dut.key.value)
+    flush_before = int(dut.key_flush.value)
+    assert int(dut.s_axil_bvalid.value) == 0
+
+    await FallingEdge(dut.clk)
+    drive_use(dut, *other_use)
+    assert int(dut.s_axil_bvalid.value) == 1, "response one cycle after the decision"
+    resp = int(dut.s_axil_bresp.value)
+    key_after = int(dut.key.value)
+    flush_after = int(dut.key_flush.value)
+    dut.s_axil_bready.value = 1
+
+    await FallingEdge(dut.clk)
+    dut.s_axil_bready.value = 0
+    flush_later = int(dut.key_flush.value)
+    await ClockCycles(dut.clk, 2)
+    return resp, key_before, key_after, (flush_before, flush_after, flush_later)
+
+
+@cocotb.test()
+async def key_write_timing(dut):
+    """Bank use is taken in the decision cycle; the key and flush follow in the next."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    start_clock(dut.clk, dut.rst_n)
+    drive_inputs(dut)
+    await reset(dut)
+    await ClockCycles(dut.clk, 2)
+    model = KeyModel()
+    free = (0, 0, 0)
+    okay, slverr = int(AxiResp.OKAY), int(AxiResp.SLVERR)
+
+    # Accepted during the initialization sweep: new matrix and one flush
+    # cycle from the cycle after the decision
+    assert int(dut.init_done.value) == 0
+    resp, before, after, flush = await hand_write(dut, key_address(0, 2, 0), 0x0ABCDEF1, 0xF,
+                                                  free, free)
+    model.write(0, 2, 0, 0x0ABCDEF1, 0xF)
+    assert resp == okay
+    assert before == KeyModel().packed() and after == model.packed()
+    assert flush == (0, 1, 0), f"flush cycles {flush}"
+
+    # Claimed only in the decision cycle: refused, nothing changes
+    resp, before, after, flush = await hand_write(dut, key_address(0, 2, 1), 0x01234567, 0xF,
+                                                  (0b01, 0, 0), free)
+    assert resp == slverr and after == before == model.packed()
+    assert flush == (0, 0, 0)
+
+    # Claimed in every cycle but the decision: accepted
+    resp, before, after, flush = await hand_write(dut, key_address(0, 2, 1), 0x01234567, 0xF,
+                                                  free, (0b01, 0, 0))
+    model.write(0, 2, 1, 0x01234567, 0xF)
+    assert resp == okay and after == model.packed() and flush == (0, 1, 0)
+
+    # A filter of family B holding bits refuses bank B and leaves bank A free
+    holds_b = (0, 1 << 4, 1 << 4)
+    resp, before, after, flush = await hand_write(dut, key_address(1, 9, 0), 0x00FF00FF, 0xF,
+                                                  holds_b, free)
+    assert resp == slverr and after == before and flush == (0, 0, 0)
+    resp, before, after, flush = await hand_write(dut, key_address(0, 9, 0), 0x00FF00FF, 0x5,
+                                                  holds_b, holds_b)
+    model.write(0, 9, 0, 0x00FF00FF, 0x5)
+    assert resp == okay and after == model.packed() and flush == (0, 1, 0)
+
+    # Holding bits with family A refuses bank A; a claim of B alone refuses B
+    resp, _, after, flush = await hand_write(dut, key_address(0, 0, 0), 1, 0xF,
+                                             (0, 0, 1), (0, 0, 1))
+    assert resp == slverr and after == model.packed() and flush == (0, 0, 0)
+    resp, _, after, flush = await hand_write(dut, key_address(1, 0, 0), 1, 0xF,
+                                             (0b10, 0, 0), (0b10, 0, 0))
+    assert resp == slverr and after == model.packed() and flush == (0, 0, 0)
+    resp, _, after, flush = await hand_write(dut, key_address(1, 0, 0), 1, 0xF,
+                                             (0b01, 0, 0), (0b01, 0, 0))
+    model.write(1, 0, 0, 1, 0xF)
+    assert resp == okay and after == model.packed() and flush == (0, 1, 0)
+
+    # The key stays in force when the sweep ends
+    dut.init_done.value = 1
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.key.value) == model.packed()
+
+
+@cocotb.test()
+async def key_back_to_back(dut):
+    """Accepted writes one after another give one flush cycle each."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    random = rng(12)
+    bench = await start(dut)
+    model = KeyModel()
+    flush_cycles = []
+    cycle = 0
+
+    async def watch():
+        nonlocal cycle
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.key_flush.value):
+                flush_cycles.append(cycle)
+
+    cocotb.start_soon(watch())
+    writes = []
+    for _ in range(24):
+        bank = random.randrange(BANKS)
+        distance = random.randrange(DISTANCES)
+        high = random.randrange(2)
+        value = random.getrandbits(32)
+        writes.append(cocotb.start_soon(bench.write_ok(key_address(bank, distance, high), value)))
+        model.write(bank, distance, high, value, 0xF)
+    for write in writes:
+        await write
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.key.value) == model.packed()
+    assert len(flush_cycles) == 24, f"{len(flush_cycles)} flush cycles"
+
