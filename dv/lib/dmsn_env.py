@@ -15,7 +15,7 @@ from scapy.packet import Raw
 
 from dmsn_dram import DmsnDram
 from dmsn_model import Beat, Model, check_report, parse_report
-from dmsn_tables import BUILDS, DramImage, Table, add_descriptor
+from dmsn_tables import BUILDS, FAMILY_A, FAMILY_B, DramImage, Table, add_descriptor
 from dmsn_tb import start_clock
 
 INIT_CYCLES = 6000
@@ -41,7 +41,9 @@ OLDEST_GEN_LO = 0x048
 FILTER_MAP = 0x050
 SNAPSHOT = 0x054
 VERSION = 0x058
+KEY_STATUS = 0x05C
 COUNTER_BASE = 0x100
+KEY_BASE = {FAMILY_A: 0x200, FAMILY_B: 0x280}
 
 CTRL_SCAN = 0x1
 CTRL_FIRST_MATCH = 0x2
@@ -63,8 +65,14 @@ RING_BASE = 0x2000_0000
 def build_of(dut):
     name = os.environ.get("DMSN_BUILD")
     if name is None:
-        name = "large" if "large" in dut._name else "small"
+        name = next((n for n in ("large", "layout") if n in dut._name), "small")
     return BUILDS[name]
+
+
+def parse_key_status(value, filters):
+    return {"in_use": [bool(value & 1), bool(value & 2)],
+            "family": [(value >> (4 + f)) & 1 for f in range(filters)],
+            "holds": [bool((value >> (16 + f)) & 1) for f in range(filters)]}
 
 
 # ============================================================================
@@ -183,6 +191,7 @@ class Env:
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, cycles)
         self.flush()
+        self.table.reset_block()
         self.dut.rst_n.value = 1
         if wait_init:
             await self.wait_init()
@@ -270,6 +279,56 @@ class Env:
         await self.write(CTRL, value)
         self.first_match = first_match
 
+    # ---------------------------------------------------------------- keys
+
+    async def write_key(self, bank, words, first=0):
+        """Write key words from word index first on. True for each write answered OKAY.
+
+        Only accepted words change the table's copy of the bank.
+        """
+        answers = []
+        for index, word in enumerate(words, first):
+            response = await self.axil.write(KEY_BASE[bank] + 4 * index,
+                                             int(word).to_bytes(4, "little"))
+            accepted = int(response.resp) == 0
+            if accepted:
+                self.table.set_key(bank, index, int(word))
+            answers.append(accepted)
+        return answers
+
+    async def key_status(self):
+        """KEY_STATUS as a dict of bank in use (A, B), family and holds per filter."""
+        value = await self.read(KEY_STATUS)
+        status = parse_key_status(value, self.build.filters)
+        status["value"] = value
+        return status
+
+    async def check_key_status(self, what="", settle=None, limit=4000):
+        """Compare KEY_STATUS with the table, letting filters in settle finish a clear.
+
+        A filter listed in settle may still show its holds flag until its
+        background clear ends, and the bank in-use bits may lag with it. Returns
+        the number of cycles the status took to settle.
+        """
+        want = self.table.key_status()
+        start = self.cycle
+        while True:
+            seen = await self.key_status()
+            value = seen.pop("value")
+            if seen == want:
+                return self.cycle - start
+            clearing = set(settle or ())
+            lagging = [f for f in range(self.build.filters)
+                       if seen["holds"][f] != want["holds"][f]]
+            if (clearing and seen["family"] == want["family"]
+                    and all(f in clearing and seen["holds"][f] for f in lagging)
+                    and self.cycle - start < limit):
+                await ClockCycles(self.dut.clk, 4)
+                continue
+            self.fail(f"KEY_STATUS{' ' + what if what else ''} 0x{value:08x}: {seen}, "
+                      f"expected {want}")
+            return None
+
     async def set_chain_limit(self, limit):
         await self.write(CHAIN_LIMIT, limit)
         self.model.chain_limit = limit
@@ -289,9 +348,12 @@ class Env:
 
     # Writes are applied in small batches, because the simulator takes far
     # longer to apply one batch of a hundred thousand deposits than many small ones.
+    # A deposit leaves the block's holds flags and extension-row in-use bits
+    # clear, as a reset left them, so the table clears its own copies with it.
     async def load_filters(self, physicals=None):
         physicals = sorted(self.table.dirty_filters) if physicals is None else physicals
         for physical in physicals:
+            self.table.holds[physical] = False
             for segment in range(8):
                 words = self.table.filter_words(physical, segment)
                 for ram in self.filter_rams(physical, segment):
@@ -305,6 +367,8 @@ class Env:
         memory = self.dut.u_top.u_tracker.u_bucket_table.g_flops.memory
         for count, row in enumerate(sorted(self.table.dirty_rows)):
             memory[row].value = self.table.rows[row].pack(self.build)
+            if row >= self.build.buckets:
+                self.table.row_in_use[row - self.build.buckets] = False
             if count % 512 == 511:
                 await Timer(1, "ps")
         await Timer(1, "ps")
@@ -322,7 +386,10 @@ class Env:
         return rows
 
     def compare_tables(self, filters=True, extra_rows=()):
-        """Read the bucket rows and filter shadows back and compare with the host view."""
+        """Read the bucket rows and filter shadows back and compare with the host view.
+
+        The host view sets each filter's bits with its own family's key.
+        """
         memory = self.dut.u_top.u_tracker.u_bucket_table.g_flops.memory
         rows = self.linked_rows()
         rows += sorted(set(extra_rows) - set(rows))
@@ -340,7 +407,9 @@ class Env:
                     words = self.table.filter_words(physical, segment)
                     seen = [int(shadow[index].value) for index in range(len(words))]
                     if seen != words:
-                        self.fail(f"filter {physical} segment {segment} differs")
+                        self.fail(f"filter {physical} (family "
+                                  f"{'AB'[self.table.family[physical]]}) segment {segment} "
+                                  f"differs")
         self.check()
 
     async def backdoor(self):
@@ -351,7 +420,8 @@ class Env:
         """Load every linked row and every filter again, as after a reset."""
         self.table.dirty_rows = {row for row, r in enumerate(self.table.rows)
                                  if any(r.slots) or r.next is not None}
-        self.table.dirty_filters = set(range(self.build.filters))
+        self.table.reset_map()
+        self.table.refilter()
         await self.backdoor()
 
     # ---------------------------------------------------------------- ring

@@ -4,10 +4,10 @@
 
 import dataclasses
 
-from dmsn_tables import (ALL_ONES, CLASS_CONSTANT, COMBINED, FILTER_FIELD, FILTER_WIDTH,
-                         FLAG_COMMIT, FLAG_NEW_ROW, FLAG_NOCASE, FLAG_ROW_UNLINK, NO_ROW, OP_ADD,
-                         OP_INSERT, OP_REBUILD, OP_SWAP, OP_UNLINK, bucket_hash, fold,
-                         key_placement)
+from dmsn_tables import (ALL_ONES, CLASS_CONSTANT, FILTER_FIELD, FILTER_WIDTH, FLAG_COMMIT,
+                         FLAG_FAMILY_B, FLAG_NEW_ROW, FLAG_NOCASE, FLAG_ROW_UNLINK, NO_ROW,
+                         OP_ADD, OP_INSERT, OP_REBUILD, OP_SWAP, OP_UNLINK, bucket_hash, fold,
+                         key_placement, keyed_tables)
 
 REPORT_CAP = 16
 HEADER_BYTES = 16
@@ -170,23 +170,30 @@ class Model:
         longest = max(lengths)
         field_mask = build.segment_bits - 1
         filters = [table.filters[table.map[c]] for c in range(build.classes)]
-        stops = {}
-        for c in range(build.classes):
-            stops.setdefault(lengths[c] - 1, []).append(c)
         seen = set()
 
+        # One hash chain per family in use, each probing the classes of its family
+        chains = []
+        for family in sorted({table.family[table.map[c]] for c in range(build.classes)}):
+            stops = {}
+            for c in range(build.classes):
+                if table.family[table.map[c]] == family:
+                    stops.setdefault(lengths[c] - 1, []).append(c)
+            chains.append((keyed_tables(table.keys[family]), stops))
+
         for position in range(carried, len(text)):
-            value = 0
-            for distance in range(min(longest, position + 1)):
-                value ^= COMBINED[distance][folded[position - distance]]
-                for c in stops.get(distance, ()):
-                    segments = filters[c]
-                    for j in range(8):
-                        index = (value >> (FILTER_FIELD * j)) & field_mask
-                        if not (segments[j] >> index) & 1:
-                            break
-                    else:
-                        self.candidate(packet, text, position, c, value, seen)
+            for tables, stops in chains:
+                value = 0
+                for distance in range(min(longest, position + 1)):
+                    value ^= tables[distance][folded[position - distance]]
+                    for c in stops.get(distance, ()):
+                        segments = filters[c]
+                        for j in range(8):
+                            index = (value >> (FILTER_FIELD * j)) & field_mask
+                            if not (segments[j] >> index) & 1:
+                                break
+                        else:
+                            self.candidate(packet, text, position, c, value, seen)
 
     def candidate(self, packet, text, position, class_index, value, seen):
         build = self.build
@@ -370,7 +377,7 @@ ERROR_NAMES = {
 }
 
 CLASS_OPCODES = (OP_ADD, OP_UNLINK, OP_REBUILD, OP_INSERT, OP_SWAP)
-FLAGS_KNOWN = FLAG_COMMIT | FLAG_NOCASE | FLAG_NEW_ROW | FLAG_ROW_UNLINK
+FLAGS_KNOWN = FLAG_COMMIT | FLAG_NOCASE | FLAG_NEW_ROW | FLAG_ROW_UNLINK | FLAG_FAMILY_B
 
 
 @dataclasses.dataclass
@@ -415,6 +422,8 @@ def descriptor_error(table, image, current_gen, read_error=False):
         return ERR_FLAGS
     if d.flags & FLAG_ROW_UNLINK and (d.opcode != OP_UNLINK or d.row == NO_ROW):
         return ERR_FLAGS
+    if d.flags & FLAG_FAMILY_B and d.opcode != OP_REBUILD:
+        return ERR_FLAGS
 
     if d.flags & FLAG_COMMIT and (d.generation <= current_gen or d.generation == ALL_ONES):
         return ERR_GENERATION
@@ -427,6 +436,10 @@ def descriptor_error(table, image, current_gen, read_error=False):
         if d.new_row or d.row_unlink:
             names.append(d.head)
         if any(name != NO_ROW and name >= build.extension_rows for name in names):
+            return ERR_ROW
+        if d.new_row and table.row_in_use[d.row]:
+            return ERR_ROW
+        if d.row_unlink and not table.row_in_use[d.row]:
             return ERR_ROW
 
     if d.opcode == OP_REBUILD and table.rebuilding is not None:
@@ -458,3 +471,14 @@ def descriptor_error(table, image, current_gen, read_error=False):
     if not any(slot is not None and slot.record == d.record for slot in target.slots):
         return ERR_NOT_FOUND
     return 0
+
+
+def key_write_accepted(table, bank):
+    """Predicted outcome of a key write, True for OKAY.
+
+    The prediction holds only with the engine idle (ring empty) and no clear
+    running, because the block also counts a bank in use while an ADD or INSERT
+    sets bits with its family, and a retired filter holds bits until its
+    background clear ends.
+    """
+    return not table.bank_in_use(bank)

@@ -27,6 +27,12 @@ FLAG_COMMIT = 0x1
 FLAG_NOCASE = 0x2
 FLAG_NEW_ROW = 0x4
 FLAG_ROW_UNLINK = 0x8
+FLAG_FAMILY_B = 0x10
+
+# Filter families, one per key bank
+FAMILY_A = 0
+FAMILY_B = 1
+FAMILIES = (FAMILY_A, FAMILY_B)
 
 
 def fold(data):
@@ -149,6 +155,89 @@ def window_hash(key):
 def filter_indices(build, combined):
     mask = build.segment_bits - 1
     return [(combined >> (FILTER_FIELD * j)) & mask for j in range(8)]
+
+
+# ============================================================================
+# Hash keys
+# ============================================================================
+
+KEY_WORDS = 2 * DISTANCES
+KEY_FIELD = (1 << 28) - 1
+IDENTITY_KEY = (0,) * KEY_WORDS
+FILTER_PART = (1 << FILTER_WIDTH) - 1
+
+
+def key_matrix(low, high):
+    """K = L U over GF(2) as eight row bytes, bit c of row r being K[r][c]."""
+    lower = [1 << row for row in range(8)]
+    upper = [1 << row for row in range(8)]
+    for row in range(8):
+        for column in range(row):
+            if (low >> (row * (row - 1) // 2 + column)) & 1:
+                lower[row] |= 1 << column
+            if (high >> (row * (row - 1) // 2 + column)) & 1:
+                upper[column] |= 1 << row
+    product = []
+    for row in range(8):
+        value = 0
+        for inner in range(8):
+            if (lower[row] >> inner) & 1:
+                value ^= upper[inner]
+        product.append(value)
+    return tuple(product)
+
+
+def key_matrices(words):
+    """Sixteen key matrices from the 32 words of a bank, low word of each distance first."""
+    if len(words) != KEY_WORDS:
+        raise ValueError(f"a key has {KEY_WORDS} words, not {len(words)}")
+    return [key_matrix(words[2 * d] & KEY_FIELD, words[2 * d + 1] & KEY_FIELD)
+            for d in range(DISTANCES)]
+
+
+def keyed_byte(matrix, value):
+    result = 0
+    for row, bits in enumerate(matrix):
+        result |= (bin(bits & value).count("1") & 1) << row
+    return result
+
+
+def random_key(rng):
+    return [rng.getrandbits(28) for _ in range(KEY_WORDS)]
+
+
+_keyed_tables = {}
+
+
+def keyed_tables(words):
+    """COMBINED with each filter field taken through the key, the bucket field kept."""
+    name = tuple(word & KEY_FIELD for word in words)
+    if name == IDENTITY_KEY:
+        return COMBINED
+    if name not in _keyed_tables:
+        tables = []
+        for distance, matrix in enumerate(key_matrices(name)):
+            row = COMBINED[distance]
+            tables.append([(row[byte] & ~FILTER_PART)
+                           | (row[keyed_byte(matrix, byte)] & FILTER_PART)
+                           for byte in range(256)])
+        _keyed_tables[name] = tables
+    return _keyed_tables[name]
+
+
+def keyed_window_hash(key, words=IDENTITY_KEY):
+    """Combined hash of a folded window hashed with a bank's key words."""
+    tables = keyed_tables(words)
+    value = 0
+    length = len(key)
+    for distance in range(length):
+        value ^= tables[distance][key[length - 1 - distance]]
+    return value
+
+
+def keyed_filter_indices(build, key, words=IDENTITY_KEY):
+    """Eight filter bit indices of a class key, folded here, under a bank's key."""
+    return filter_indices(build, keyed_window_hash(fold(key), words))
 
 
 def bucket_hash(class_index, key):
@@ -303,8 +392,39 @@ class Table:
         self.signatures = {}
         self.class_load = [0] * build.classes
         self.next_extension = 0
+        self.free_rows = []
         self.dirty_rows = set()
         self.dirty_filters = set()
+        self.reset_block()
+
+    def reset_block(self):
+        """Keys, families, holds flags and row in-use bits as a reset leaves them."""
+        self.keys = [list(IDENTITY_KEY), list(IDENTITY_KEY)]
+        self.family = [FAMILY_A] * self.build.filters
+        self.holds = [False] * self.build.filters
+        self.row_in_use = [False] * self.build.extension_rows
+
+    # ---------------------------------------------------------------- keys
+
+    def set_key(self, bank, index, word):
+        self.keys[bank][index] = word & 0xFFFFFFFF
+
+    def bank_in_use(self, bank):
+        """A filter of the bank's family holds bits.
+
+        The block also counts a bank in use while an ADD or INSERT that sets
+        bits with its family executes, which the host view cannot see.
+        """
+        return any(self.holds[p] and self.family[p] == bank for p in range(self.build.filters))
+
+    def key_status(self):
+        """KEY_STATUS fields as the table predicts them."""
+        return {"in_use": [self.bank_in_use(FAMILY_A), self.bank_in_use(FAMILY_B)],
+                "family": list(self.family), "holds": list(self.holds)}
+
+    def filter_index(self, physical, key):
+        """Filter bit indices of a class key under the family of one filter."""
+        return keyed_filter_indices(self.build, key, self.keys[self.family[physical]])
 
     # ---------------------------------------------------------------- records
 
@@ -344,11 +464,14 @@ class Table:
             if self.rows[row].free_slot() is not None:
                 return row - self.build.buckets, False, NO_ROW
             row = self.rows[row].next
-        if self.next_extension >= self.build.extension_rows:
-            raise RuntimeError("extension rows exhausted")
         head = NO_ROW if home.next is None else home.next - self.build.buckets
-        extension = self.next_extension
-        self.next_extension += 1
+        if self.next_extension < self.build.extension_rows:
+            extension = self.next_extension
+            self.next_extension += 1
+        elif self.free_rows:
+            extension = self.free_rows.pop(0)
+        else:
+            raise RuntimeError("extension rows exhausted")
         return extension, True, head
 
     def link(self, bucket, slot, row, new_row):
@@ -360,6 +483,7 @@ class Table:
             self.rows[target] = Row(self.build.slots)
             self.rows[target].next = self.rows[bucket].next
             self.rows[bucket].next = target
+            self.row_in_use[row] = True
             self.dirty_rows.update((bucket, target))
         index = self.rows[target].free_slot()
         if index is None:
@@ -371,6 +495,7 @@ class Table:
     def set_filter(self, physical, indices):
         for j, index in enumerate(indices):
             self.filters[physical][j] |= 1 << index
+        self.holds[physical] = True
         self.dirty_filters.add(physical)
 
     def add(self, signature, write=True, plan=None):
@@ -382,13 +507,15 @@ class Table:
             signature.class_index = self.choose_class(len(signature.data))
         if signature.record is None:
             signature.record = len(self.signatures)
-        bucket, fingerprint, indices = self.placement(signature)
+        bucket, fingerprint, _ = self.placement(signature)
         row, new_row, head = plan if plan is not None else self.plan_link(bucket)
         signature.row = self.link(bucket, Slot(signature.record, fingerprint, signature.nocase),
                                   row, new_row)
-        self.set_filter(self.map[signature.class_index], indices)
+        key = self.class_key(signature)
+        physical = self.map[signature.class_index]
+        self.set_filter(physical, self.filter_index(physical, key))
         if self.rebuilding == signature.class_index:
-            self.set_filter(self.spare, indices)
+            self.set_filter(self.spare, self.filter_index(self.spare, key))
         self.class_load[signature.class_index] += 1
         self.signatures[signature.record] = signature
         if write:
@@ -417,24 +544,61 @@ class Table:
         while self.rows[previous].next != target:
             previous = self.rows[previous].next
         self.rows[previous].next = self.rows[target].next
+        self.row_in_use[extension] = False
         self.dirty_rows.add(previous)
         return self.row_field(previous)
 
+    def release_row(self, extension):
+        """Let plan_link reuse an extension row once no packet can still walk it."""
+        if self.row_in_use[extension]:
+            raise RuntimeError(f"extension row {extension} is still in use")
+        self.free_rows.append(extension)
+
     # ---------------------------------------------------------------- rebuild
 
-    def rebuild(self, class_index):
+    # Only a filter whose holds flag is set is cleared. Bits deposited by the
+    # backdoor leave the flag clear, so they outlive a REBUILD or SWAP.
+    def clear_filter(self, physical):
+        if self.holds[physical]:
+            self.filters[physical] = [0] * 8
+            self.holds[physical] = False
+            self.dirty_filters.add(physical)
+
+    def rebuild(self, class_index, family=FAMILY_A):
         self.rebuilding = class_index
-        self.filters[self.spare] = [0] * 8
-        self.dirty_filters.add(self.spare)
+        self.clear_filter(self.spare)
+        self.family[self.spare] = family
 
     def insert(self, class_index, key):
-        folded = fold(key)
-        self.set_filter(self.spare, filter_indices(self.build, window_hash(folded)))
+        self.set_filter(self.spare, self.filter_index(self.spare, key))
 
     def swap(self):
+        """Give the rebuilding class the spare. The old filter is cleared as the new spare."""
         class_index = self.rebuilding
         self.map[class_index], self.spare = self.spare, self.map[class_index]
         self.rebuilding = None
+        self.clear_filter(self.spare)
+
+    def reset_map(self):
+        self.map = list(range(self.build.classes))
+        self.spare = self.build.classes
+        self.rebuilding = None
+
+    def refilter(self):
+        """Filter bits of the live keys under the present keys and families."""
+        for physical in range(self.build.filters):
+            self.filters[physical] = [0] * 8
+            self.dirty_filters.add(physical)
+        for signature in self.signatures.values():
+            key = self.class_key(signature)
+            for physical in self.filters_of(signature.class_index):
+                for j, index in enumerate(self.filter_index(physical, key)):
+                    self.filters[physical][j] |= 1 << index
+
+    def filters_of(self, class_index):
+        if self.rebuilding == class_index:
+            return (self.map[class_index], self.spare)
+        return (self.map[class_index],)
 
     def live_keys(self, class_index):
         return [self.class_key(s) for s in self.signatures.values()
@@ -471,6 +635,30 @@ def descriptor(opcode, flags=0, class_index=0, record=0, row=NO_ROW, head=NO_ROW
     if suffix:
         image[64 - len(suffix):64] = suffix
     return bytes(image)
+
+
+def rebuild_descriptor(class_index, family=FAMILY_A):
+    return descriptor(OP_REBUILD, FLAG_FAMILY_B if family == FAMILY_B else 0, class_index)
+
+
+def insert_descriptor(class_index, key):
+    return descriptor(OP_INSERT, class_index=class_index, suffix=key)
+
+
+def swap_descriptor(class_index):
+    return descriptor(OP_SWAP, class_index=class_index)
+
+
+def rebuild_images(table, class_index, family=FAMILY_A):
+    """REBUILD, an INSERT per live key and SWAP of one class, applied to the table."""
+    images = [rebuild_descriptor(class_index, family)]
+    table.rebuild(class_index, family)
+    for key in table.live_keys(class_index):
+        images.append(insert_descriptor(class_index, key))
+        table.insert(class_index, key)
+    images.append(swap_descriptor(class_index))
+    table.swap()
+    return images
 
 
 def add_descriptor(table, signature, row, new_row, head, generation=None):

@@ -6,7 +6,7 @@ import cocotb
 
 from dmsn_env import VERSION, Env, watchdog
 
-RELEASE = 0x0100
+RELEASE = 0x0101
 
 
 @cocotb.test()
