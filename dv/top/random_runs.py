@@ -5,12 +5,13 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import FallingEdge
 
-from dmsn_env import finish, start
+from dmsn_env import INT_STATUS, finish, start
 from dmsn_tables import Signature
 
 ALPHABET = b"abcdeABCDE01-/ "
+CAUSE_SCAN_ERROR = 0x1
 
 
 def random_signatures(rng, count):
@@ -132,8 +133,20 @@ async def errors(dut):
             env.send_segment(rng.randrange(64), data, groups=rng.choice((0xFFFF, 0x00FF)))
         await finish(env)
         await env.set_ctrl(first_match=True)
+
+    # Every report's flag is compared with the model in the scoreboard
     flagged = sum(slot.report["scan_error"] for slot in env.done)
-    dut._log.info(f"{flagged} of {len(env.done)} reports with scan_error")
+    predicted = sum(slot.expected.scan_error for slot in env.done)
+    values = await env.counters(("SCAN_ERRORS",))
+    cause = await env.read(INT_STATUS) & CAUSE_SCAN_ERROR
+    dut._log.info(f"{flagged} of {len(env.done)} reports with scan_error (model {predicted}), "
+                  f"SCAN_ERRORS {values['SCAN_ERRORS']}, cause {cause}")
+    if not flagged:
+        raise AssertionError("no report carries scan_error although record errors, malformed "
+                             "records and a chain past CHAIN_LIMIT were injected")
+    if values["SCAN_ERRORS"] < flagged or not cause:
+        raise AssertionError(f"SCAN_ERRORS {values['SCAN_ERRORS']} and cause {cause} for "
+                             f"{flagged} flagged reports")
 
 
 async def heavy_backpressure(dut):
@@ -155,6 +168,24 @@ async def heavy_backpressure(dut):
     await finish(env)
 
 
+async def in_flight(env, cycles, limit=5000):
+    """Wait some cycles, then until a packet has beats in and no report out.
+
+    The wait ends on a falling edge, so that the handshakes of the last rising
+    edge are counted and a reset asserted at once lands before the next one.
+    """
+    clock = FallingEdge(env.dut.clk)
+    for _ in range(cycles):
+        if not env.queue and env.current is None:
+            break
+        await clock
+    for _ in range(limit):
+        if env.slots:
+            return len(env.slots)
+        await clock
+    raise AssertionError(f"no packet in flight for {limit} cycles with {len(env.queue)} queued")
+
+
 async def resets(dut, rounds=3, packets=60):
     # Each reset lands with packets in flight, whose reports are then never owed
     rng = random.Random(cocotb.RANDOM_SEED + 300)
@@ -162,13 +193,9 @@ async def resets(dut, rounds=3, packets=60):
     env = await start(dut, signatures, input_pause=0.1, output_pause=0.3)
     for _ in range(rounds):
         random_packets(env, rng, signatures, packets, oversize_at=(packets // 2,))
-        await ClockCycles(dut.clk, rng.randint(300, 1500))
-        for _ in range(500):
-            if env.slots:
-                break
-            await ClockCycles(dut.clk, 10)
+        owed = await in_flight(env, rng.randint(300, 1500))
         dut._log.info(f"reset with {env.packets_checked} reports checked, "
-                      f"{len(env.slots)} packets in flight, {len(env.queue)} queued")
+                      f"{owed} packets in flight, {len(env.queue)} queued")
         env.check()
         await env.restart()
     random_packets(env, rng, signatures, packets, oversize_at=(packets // 2,))

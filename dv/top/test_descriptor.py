@@ -6,12 +6,13 @@ import dataclasses
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from dmsn_env import (CAUSE_DESCRIPTOR_FAILED, CTRL, CTRL_ENGINE, CTRL_RESTART, CTRL_SCAN,
                       CUR_GEN_LO, ENGINE_STOPPED, FILTER_MAP, INT_ENABLE, INT_STATUS,
                       RING_CONSUMER, STATUS, start)
-from dmsn_model import (ERR_CLASS, ERR_FLAGS, ERR_GENERATION, ERR_OPCODE, ERR_RING_READ,
-                        ERR_ROW, ERROR_NAMES, descriptor_error)
+from dmsn_model import (ERR_CLASS, ERR_FLAGS, ERR_GENERATION, ERR_HEAD, ERR_OPCODE,
+                        ERR_RING_READ, ERR_ROW, ERROR_NAMES, descriptor_error)
 from dmsn_tables import (ALL_ONES, FLAG_COMMIT, FLAG_NEW_ROW, FLAG_NOCASE, FLAG_ROW_UNLINK,
                          NO_ROW, OP_ADD, OP_DELETE, OP_INSERT, OP_NOP, OP_REBUILD, OP_SWAP,
                          OP_UNLINK, Signature, add_descriptor, descriptor)
@@ -52,6 +53,7 @@ class Checker:
         self.others = []
         self.created = []
         self.outcomes = []
+        self.recoveries = 0
 
     # ---------------------------------------------------------------- setup
 
@@ -123,8 +125,15 @@ class Checker:
         env = self.env
         code = descriptor_error(self.table, case.image, self.generation, case.read_error)
         if code != case.intended:
-            raise AssertionError(f"{case.name}: model gives {ERROR_NAMES[code]}, the case "
-                                 f"was written for {ERROR_NAMES[case.intended]}")
+            message = (f"model gives {ERROR_NAMES[code]}, the case was written for "
+                       f"{ERROR_NAMES[case.intended]}")
+            if not self.recoveries:
+                raise AssertionError(f"{case.name}: {message}")
+
+            # A reset after an earlier failing case took every extension row out of use
+            env.dut._log.warning(f"{case.name}: not run, {message} after a reset")
+            self.outcomes.append((case.name, [f"not run after a reset, {message}"]))
+            return
         problems = []
         index = env.ring_producer
         if case.read_error:
@@ -160,6 +169,8 @@ class Checker:
                 case.effect()
                 self.table.dirty_rows.clear()
                 self.table.dirty_filters.clear()
+            if case.image[0] == OP_SWAP:
+                await self.cleared(problems, self.table.spare)
 
         # Tables as the model holds them
         probes = list(case.probes) + self.chain[:1] + self.others[:2]
@@ -180,6 +191,15 @@ class Checker:
         if seen != want:
             problems.append(f"register 0x{address:03x} reads 0x{seen:x}, expected 0x{want:x}")
         return seen
+
+    async def cleared(self, problems, physical, limit=2000):
+        """Wait for the background clear of a retired filter."""
+        start = self.env.cycle
+        while (await self.env.key_status())["holds"][physical]:
+            if self.env.cycle - start > limit:
+                problems.append(f"filter {physical} still holds bits {limit} cycles after SWAP")
+                return
+            await ClockCycles(self.env.dut.clk, 10)
 
     async def expect_counters(self, problems):
         values = await self.env.counters(("DESCRIPTORS_DONE", "DESCRIPTORS_FAILED"))
@@ -241,6 +261,7 @@ class Checker:
     async def recover(self):
         """Reset the block and reload the host view after a failed case."""
         env = self.env
+        self.recoveries += 1
         await env.reset()
         await env.configure()
         await env.write(INT_ENABLE, CAUSE_DESCRIPTOR_FAILED)
@@ -515,4 +536,86 @@ async def unused_fields(dut):
     await check.run(Case("SWAP with row and head out of range",
                          noisy(descriptor(OP_SWAP, 0, 2, 0, wild, wild)), 0,
                          effect=check.table.swap))
+    await check.finish()
+
+
+@cocotb.test()
+async def row_ownership(dut):
+    check = await checker(dut, 5)
+    build = check.build
+    table = check.table
+    limit = build.extension_rows
+    link = check.extension
+    holder = check.in_extension()
+
+    # New row on a row in use, from another bucket and from the row's own chain
+    signature = check.fresh()
+    home = table.placement(signature)[0]
+    await check.run(Case("ADD with new row on a row of another chain",
+                         check.keyed(signature, FLAG_NEW_ROW, row=link), ERR_ROW,
+                         check.fix_add(signature), (signature, holder),
+                         (build.buckets + link, home)))
+    signature = check.fresh(7, chained=True)
+    await check.run(Case("ADD with new row on the row its head names",
+                         check.keyed(signature, FLAG_NEW_ROW, row=link, head=link), ERR_ROW,
+                         check.fix_add(signature), (signature, holder),
+                         (build.buckets + link,)))
+
+    # A failing new-row ADD leaves its row free, a failing row unlink leaves it in use
+    spare = limit - 3
+    signature = check.fresh(7, chained=True)
+    await check.run(Case("ADD with new row and a wrong head",
+                         check.keyed(signature, FLAG_NEW_ROW, row=spare), ERR_HEAD,
+                         check.fix_add(signature), (signature,), (build.buckets + spare,)))
+    await check.run(Case("row unlink of the row that ADD failed to take",
+                         check.keyed(holder, FLAG_ROW_UNLINK, row=spare, opcode=OP_UNLINK),
+                         ERR_ROW, probes=(holder,), rows=(build.buckets + spare,)))
+    await check.run(Case("row unlink of a row in use with a wrong head",
+                         check.keyed(holder, FLAG_ROW_UNLINK, row=link, head=spare,
+                                   opcode=OP_UNLINK),
+                         ERR_HEAD, probes=(holder,), rows=(check.bucket,)))
+    signature = check.fresh()
+    await check.run(Case("ADD with new row on the row that unlink failed to free",
+                         check.keyed(signature, FLAG_NEW_ROW, row=link), ERR_ROW,
+                         check.fix_add(signature), (signature, holder),
+                         (build.buckets + link,)))
+
+    # Take a row, empty it, free it and give it to another bucket
+    taken = limit - 5
+    member = check.fresh(7, chained=True)
+    await check.run(Case("ADD with new row on a free row",
+                         check.keyed(member, FLAG_NEW_ROW, row=taken, head=link), 0,
+                         effect=lambda: table.add(member, plan=(taken, True, link)),
+                         probes=(member, holder)))
+    await check.run(Case("UNLINK of the slot in the taken row",
+                         check.keyed(member, row=taken, opcode=OP_UNLINK), 0,
+                         effect=lambda: table.unlink(member), probes=(member, holder)))
+    await check.run(Case("row unlink of the taken row",
+                         check.keyed(holder, FLAG_ROW_UNLINK, row=taken, opcode=OP_UNLINK), 0,
+                         effect=lambda: table.unlink_row(check.bucket, taken),
+                         probes=(holder,), rows=(check.bucket,)))
+    await check.run(Case("row unlink of the freed row",
+                         check.keyed(holder, FLAG_ROW_UNLINK, row=taken, opcode=OP_UNLINK),
+                         ERR_ROW, probes=(holder,), rows=(check.bucket,)))
+    stranger = check.fresh()
+    await check.run(Case("ADD with new row on the freed row from another bucket",
+                         check.keyed(stranger, FLAG_NEW_ROW, row=taken), 0,
+                         effect=lambda: table.add(stranger, plan=(taken, True, NO_ROW)),
+                         probes=(stranger, holder)))
+
+    # Rows that were never taken
+    for row in (0 if link else 1, limit - 2, limit - 1):
+        await check.run(Case(f"row unlink of row 0x{row:x}, never taken",
+                             check.keyed(holder, FLAG_ROW_UNLINK, row=row, opcode=OP_UNLINK),
+                             ERR_ROW, probes=(holder,), rows=(build.buckets + row,)))
+
+    # A reset leaves every row out of use, linked or not
+    await check.recover()
+    await check.run(Case("row unlink of a linked row after reset",
+                         check.keyed(holder, FLAG_ROW_UNLINK, row=link, opcode=OP_UNLINK),
+                         ERR_ROW, probes=(holder, stranger), rows=(check.bucket,)))
+    await check.run(Case("row unlink of the stranger's row after reset",
+                         check.keyed(stranger, FLAG_ROW_UNLINK, row=taken, opcode=OP_UNLINK),
+                         ERR_ROW, probes=(holder, stranger),
+                         rows=(table.placement(stranger)[0],)))
     await check.finish()
