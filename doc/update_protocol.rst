@@ -4,14 +4,15 @@ Damson-DPI Update Protocol and Cache Models
 
 .. sectnum::
 
-Two Murphi models check the record update protocol and the record cache
-pipeline. They were written and checked with rumur before the cache RTL, and
-the RTL follows the pipeline model stage for stage. The update protocol model
-treats every agent as a process that exchanges messages. The cache pipeline
-model steps the cache one clock cycle per rule, with its tables and only the
-stalls and bypasses that the RTL has. Both run at the smallest size at which
-requests collide, and every field that a state does not use is undefined so
-that idle states do not multiply.
+Three Murphi models check the record update protocol, the record cache
+pipeline and the rotation of the filter hash keys. The first two were written
+and checked with rumur before the cache RTL, and the RTL follows the pipeline
+model stage for stage. The update protocol model treats every agent as a
+process that exchanges messages. The cache pipeline model steps the cache one
+clock cycle per rule, with its tables and only the stalls and bypasses that
+the RTL has. All three run at the smallest size at which requests collide,
+and every field that a state does not use is undefined so that idle states do
+not multiply.
 
 Running the Models
 ==================
@@ -19,8 +20,8 @@ Running the Models
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it in ``build/model``. A model passes when it
 reports no error within five minutes. ``make -C model switches`` runs each
-design switch of section 6 and passes only when every one of them ends in a
-counterexample. The models are not part of CI.
+design switch of sections 6 and 7.5 and passes only when every one of them
+ends in a counterexample. The models are not part of CI.
 
 The table gives the checked configurations and their run times in one
 ``make model`` run on an eight-core build machine.
@@ -35,6 +36,10 @@ Model                    Configuration                States       Run time
                          2 fills, 3 waiting entries,
                          3 lookup identities
 ``cache_pipeline.m``     As above with 2 ways         146,459      51 s
+``key_rotation.m``       1 class, 2 filters,          4,030,480    159 s
+                         2 signatures, 2 key values
+                         per bank, ring of 3,
+                         2 prefetched, 1 packet
 ======================== ============================ ============ ==========
 
 Update Protocol Model
@@ -192,7 +197,7 @@ The models settled the following points before the RTL was written.
 Not Modelled
 ============
 
-The models leave out the following.
+The update protocol and cache pipeline models leave out the following.
 
 1. Bloom filter bits, rebuild, INSERT and SWAP. The models cover the record
    and its bucket link only.
@@ -242,3 +247,167 @@ true                                                 s1 while s0 picks the fill 
 invalidation or the lookup on each cycle from six before to nine after the
 cycle in which the fill's last beat reaches the cache, so the traces above
 are met at their exact cycle.
+
+Key Rotation Model
+==================
+
+The key rotation model checks that rotating the filter hash keys never hides
+a true occurrence from a packet. Like the update protocol model, it treats
+each agent as a process and allows any interleaving of their steps. It holds
+one class with two physical filters (live and spare), two signatures, two key
+values per bank, a ring of three descriptors, two prefetched descriptors and
+one packet in flight. The bits of a filter are kept as the set of (signature,
+bank, key value) triples written into it, and an accepted key write moves its
+bank to the other key value.
+
+Agents
+------
+
+The table gives the behaviour of each agent.
+
+============== ===============================================================
+Agent          Behaviour
+============== ===============================================================
+Host           Posts an ADD once for each signature, a REBUILD naming either
+               family, an INSERT for each signature whose ADD was posted
+               before the REBUILD, and then a SWAP. A REBUILD posted before
+               the SWAP abandons the rotation and starts it again. The host
+               writes either key bank at any time, also while it is in use.
+Key banks      A write to a bank in use is refused and changes nothing. An
+               accepted write changes the key value and requests a flush of
+               the prefetch.
+Fetch          Reads descriptors in ring order into a queue of two, which
+               stands for the prefetch buffer and the fetch in flight, and
+               hashes each ADD and INSERT with the current keys of both
+               banks. The flush empties the queue. Nothing is fetched between
+               an accepted key write and its flush.
+Command engine Takes the head of the queue when idle and no flush is pending.
+               ADD and INSERT claim their banks when taken and release them
+               when they complete. ADD sets its bits in the class's filter
+               and, while the class is rebuilding, in the spare, each with
+               the family of the filter written, and then commits. INSERT
+               sets its bits in the spare. REBUILD starts a clear of the
+               spare when it holds bits and none is running, waits until it
+               holds none, sets its family and marks the class rebuilding.
+               SWAP publishes the new map, waits until no packet that carries
+               the old map is in flight, makes the old filter the spare and
+               starts its clear when it holds bits.
+Filters        Each has a family, a holds-bits flag and its triples. A clear
+               completes at any time after it starts and removes the triples
+               and the flag together, so the bits stay readable until then.
+Packet         Takes the ingress map and the set of committed signatures when
+               its first beat is accepted. The hash stage reads the family of
+               the mapped filter and the key value of that bank in one step,
+               and the filter read follows.
+============== ===============================================================
+
+The flush may happen at any later step instead of exactly one cycle after the
+key write, and a clear may take any time. Both include the timing of the
+design.
+
+Properties
+----------
+
+The table lists what the model checks.
+
+===================================== =============================================
+Property                              Check
+===================================== =============================================
+No true occurrence is missed          A packet finds every signature committed
+                                      before it entered, in its filter, hashed with
+                                      the family and key value its hash stage read.
+                                      The filter in the ingress map holds every
+                                      committed signature with its family and the
+                                      current key.
+Bits match family and key             Every triple of a filter names the filter's
+                                      family and the current key value of that bank
+Family changes only when empty        REBUILD never changes the family of a filter
+                                      that holds bits
+Key changes only when unused          An accepted key write never finds a triple of
+                                      its bank in any filter
+No write into a clear                 No bit is set in a filter being cleared, and
+                                      no packet in flight names one
+No deadlock, every rotation completes From every state, a state with an empty ring,
+                                      an idle engine, no rotation in progress, no
+                                      flush pending and no clear running is
+                                      reachable
+===================================== =============================================
+
+Decisions
+---------
+
+The model confirms the following points of the design.
+
+1. A descriptor is hashed at fetch with the keys of both banks, and the engine
+   picks the family of the filter when it writes. A REBUILD that changes the
+   spare's family therefore leaves no stale hash in the descriptors fetched
+   behind it.
+2. A bank is in use while a filter of its family holds bits, and while the
+   engine executes an ADD or INSERT that writes with the bank. The claim is
+   raised in the cycle the descriptor is taken, so a key write in that cycle
+   is refused, and it covers the cycles before the first bit write, in which
+   holds-bits is still clear.
+3. An accepted key write flushes the prefetch buffer and the fetch in flight
+   in the next cycle, and no descriptor is taken in that cycle. The descriptor
+   in execution keeps its hashes. They are stale only for a bank it does not
+   write with, because a claimed bank refuses the write.
+4. REBUILD sets the family only once the spare holds no bits.
+5. SWAP starts the clear of the retired filter only when the filter holds
+   bits. REBUILD waits on holds-bits alone, so a clear started on an empty
+   filter would still be running when the next rebuild writes into it.
+6. The hash stage reads the family bits and the key in the same cycle, before
+   the filter read.
+
+Not Modelled
+------------
+
+The key rotation model leaves out the following.
+
+1. More than one class, more than two signatures, more than one packet in
+   flight, a ring of more than three descriptors and more than two prefetched
+   descriptors.
+2. DELETE, UNLINK, bucket rows and generations. Deletes leave the filter bits
+   in place, and a packet expects the signatures whose ADD committed before
+   its first beat.
+3. The 32 key words. A key is written as one value, and each accepted word
+   write is a key change with the same check and flush.
+4. The way the engine learns that the old map has drained. SWAP retires the
+   old filter once no packet with the old map is in flight.
+5. Descriptor failures and restart, reset, the initialization sweep and key
+   writes during it.
+6. More than two key values. A hash that is stale by two key writes matches
+   again, but a stale hash is already caught after the first write.
+
+Counterexamples
+---------------
+
+With every switch false the model finds no error. Each switch in the table
+restores one alternative to the design and ends in the counterexample given.
+
+====================== ============================ ================================================
+Switch                 Property violated            Trace
+====================== ============================ ================================================
+``NO_FLUSH``           Bits match family and key    An ADD is fetched and hashed with key A. The
+                                                    host rewrites key A, which no filter holds bits
+                                                    of, and the engine takes the ADD and sets bits
+                                                    with the old key
+``NO_CLAIM``           Bits match family and key    The engine takes an ADD hashed with key A. The
+                                                    host rewrites key A, which is accepted because
+                                                    no filter holds bits yet, and the ADD sets bits
+                                                    with the old key
+``SINGLE_FAMILY``      Bits match family and key    REBUILD B and an ADD are fetched while both
+                                                    filters are family A, so the ADD is hashed for
+                                                    family A only. REBUILD makes the spare family B,
+                                                    and the ADD sets bank A bits in it
+``FAMILY_WHILE_HOLDS`` Family changes only when     REBUILD A and an ADD leave bits in the spare. A
+                       empty                        second REBUILD naming B starts the spare's clear
+                                                    and sets family B before the clear completes
+``TAKE_AT_FLUSH``      Bits match family and key    An ADD is fetched and hashed with key A, the
+                                                    host rewrites key A, and the engine takes the
+                                                    ADD in the flush cycle with its old hashes
+``CLEAR_EMPTY``        No write into a clear        A rotation of the class while it has no
+                                                    signatures retires a filter without bits and
+                                                    starts its clear. The next REBUILD goes ahead
+                                                    at once, and an ADD during that rebuild sets
+                                                    bits in the filter being cleared
+====================== ============================ ================================================

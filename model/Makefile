@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : Murphi models of the update protocol and the cache pipeline
+# Makefile : Murphi models of updates, cache and key rotation
 # ============================================================================
 # The models run outside CI. Each switch target flips one design decision
 # and must end in a counterexample.
@@ -11,8 +11,10 @@ CFLAGS  := -O2 -mcx16
 LDLIBS  := -lpthread
 TIMEOUT := 300
 
-MODELS   := update_protocol cache_pipeline cache_pipeline_ways2
-SWITCHES := no_invalidate install_stale merge_completed skip_present stale_at_s0
+MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 key_rotation
+SWITCHES := no_invalidate install_stale merge_completed skip_present stale_at_s0 \
+            no_flush no_claim single_family family_while_holds take_at_flush \
+            clear_empty
 
 .PHONY: all switches clean
 all: $(addprefix $(BUILD)/,$(addsuffix .log,$(MODELS)))
@@ -33,6 +35,10 @@ $(BUILD)/cache_pipeline_ways2.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
 	sed 's/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
 
+$(BUILD)/key_rotation.m: key_rotation.m
+	@mkdir -p $(BUILD)
+	cp $< $@
+
 $(BUILD)/switch_no_invalidate.m: update_protocol.m
 	@mkdir -p $(BUILD)
 	sed 's/^  INVALIDATE    : true;/  INVALIDATE    : false;/' $< > $@
@@ -52,6 +58,30 @@ $(BUILD)/switch_skip_present.m: cache_pipeline.m
 $(BUILD)/switch_stale_at_s0.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
 	sed 's/^  STALE_AT_S0     : false;/  STALE_AT_S0     : true;/' $< > $@
+
+$(BUILD)/switch_no_flush.m: key_rotation.m
+	@mkdir -p $(BUILD)
+	sed 's/^  NO_FLUSH           : false;/  NO_FLUSH           : true;/' $< > $@
+
+$(BUILD)/switch_no_claim.m: key_rotation.m
+	@mkdir -p $(BUILD)
+	sed 's/^  NO_CLAIM           : false;/  NO_CLAIM           : true;/' $< > $@
+
+$(BUILD)/switch_single_family.m: key_rotation.m
+	@mkdir -p $(BUILD)
+	sed 's/^  SINGLE_FAMILY      : false;/  SINGLE_FAMILY      : true;/' $< > $@
+
+$(BUILD)/switch_family_while_holds.m: key_rotation.m
+	@mkdir -p $(BUILD)
+	sed 's/^  FAMILY_WHILE_HOLDS : false;/  FAMILY_WHILE_HOLDS : true;/' $< > $@
+
+$(BUILD)/switch_take_at_flush.m: key_rotation.m
+	@mkdir -p $(BUILD)
+	sed 's/^  TAKE_AT_FLUSH      : false;/  TAKE_AT_FLUSH      : true;/' $< > $@
+
+$(BUILD)/switch_clear_empty.m: key_rotation.m
+	@mkdir -p $(BUILD)
+	sed 's/^  CLEAR_EMPTY        : false;/  CLEAR_EMPTY        : true;/' $< > $@
 
 # ----------------------------------------------------------------------------
 # Generate, compile, run
