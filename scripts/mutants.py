@@ -79,10 +79,30 @@ def mutate(text):
     return None
 
 
-def candidates(unit):
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", re.MULTILINE)
+
+
+def added_lines(path, since):
+    """Line numbers of path that were added or changed after revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{since}:{path.relative_to(ROOT)}"],
+                                   cwd=ROOT, capture_output=True).returncode != 0:
+        return None
+    lines = set()
+    for match in HUNK.finditer(diff):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(unit, since=None):
     rows = []
     for path in unit_files(unit):
+        fresh = added_lines(path, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if since and fresh is not None and number not in fresh:
+                continue
             if "rst_n" in text or SKIP.match(text) or mutate(text) is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
@@ -126,7 +146,8 @@ def draw(arguments):
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for spec in arguments.units:
         unit, count, test = spec.split(":")
-        pool = [item for item in candidates(unit) if (item[0], item[1]) not in taken]
+        pool = [item for item in candidates(unit, arguments.since)
+                if (item[0], item[1]) not in taken]
         order = shuffled(pool, arguments.seed + next_id)
         wanted = {"control": (int(count) + 1) // 2, "data": int(count) // 2}
         for path, number, kind, text in order:
@@ -209,6 +230,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     drawing = commands.add_parser("draw")
     drawing.add_argument("--seed", type=int, default=20261220)
+    drawing.add_argument("--since", help="draw only lines added after this revision")
     drawing.add_argument("units", nargs="+", help="unit:count:test")
     running = commands.add_parser("run")
     running.add_argument("--jobs", type=int, default=4)
