@@ -94,3 +94,37 @@ top_corners_TOP    := dmsn_top_small
 top_corners_DIR    := dv/top
 top_corners_MODULE := test_corners
 top_corners_FILES  := dv/top/small.f
+
+TESTS += top_rotation
+top_rotation_TOP    := dmsn_top_small
+top_rotation_DIR    := dv/top
+top_rotation_MODULE := test_rotation
+top_rotation_FILES  := dv/top/small.f
+top_rotation_SEED   := 5
+
+TESTS += top_rotation_layout
+top_rotation_layout_TOP    := dmsn_top_layout
+top_rotation_layout_DIR    := dv/top
+top_rotation_layout_MODULE := test_rotation
+top_rotation_layout_FILES  := dv/top/layout.f
+top_rotation_layout_SEED   := 9
+
+TESTS += top_keys
+top_keys_TOP    := dmsn_top_small
+top_keys_DIR    := dv/top
+top_keys_MODULE := test_keys
+top_keys_FILES  := dv/top/small.f
+
+TESTS += top_attack_large
+top_attack_large_TOP    := dmsn_top_large
+top_attack_large_DIR    := dv/top
+top_attack_large_MODULE := test_attack_large
+top_attack_large_FILES  := dv/top/large.f
+top_attack_large_SEED   := 13
+
+TESTS += top_pressure_large
+top_pressure_large_TOP    := dmsn_top_large
+top_pressure_large_DIR    := dv/top
+top_pressure_large_MODULE := test_pressure_large
+top_pressure_large_FILES  := dv/top/large.f
+top_pressure_large_SEED   := 23
