@@ -21,7 +21,9 @@ module dmsn_top_checker
     input engine_status_t             command_regs_status,
     input filter_map_t                ingress_command_map_active,
     input logic           [FILLS-1:0] fill_valid_q,
-    input logic           [FILLS-1:0] fill_stale_q
+    input logic           [FILLS-1:0] fill_stale_q,
+    input logic                       rebuilding,
+    input logic                       key_flush
 );
 
   // ==========================================================================
@@ -74,6 +76,9 @@ module dmsn_top_checker
     executing_q && (descriptor_opcode == 8'(OP_SWAP)) && in_packet
     && (ingress_command_map_active != command_regs_status.map));
 
+  key_write_under_traffic :
+  cover property (@(posedge clk) disable iff (!reset_n) key_flush && front_busy);
+
   delete_during_fill :
   cover property (@(posedge clk) disable iff (!reset_n)
     executing_q && (descriptor_opcode == 8'(OP_DELETE)) && fill_turned_stale);
@@ -84,6 +89,9 @@ module dmsn_top_checker
 
   reset_under_traffic :
   cover property (@(posedge clk) reset_n && init_done && (in_packet || m_axis_tvalid) ##1 !rst_n);
+
+  reset_during_rebuild :
+  cover property (@(posedge clk) reset_n && init_done && rebuilding && in_packet ##1 !rst_n);
 
 endmodule
 
@@ -104,5 +112,7 @@ bind dmsn_top dmsn_top_checker u_top_checker (
     .command_regs_status       (command_regs_status),
     .ingress_command_map_active(ingress_command_map_active),
     .fill_valid_q              (u_cache.fill_valid_q),
-    .fill_stale_q              (u_cache.fill_stale_q)
+    .fill_stale_q              (u_cache.fill_stale_q),
+    .rebuilding                (u_command.rebuilding_q),
+    .key_flush                 (regs_command_key_flush)
 );
