@@ -6,6 +6,11 @@ import dataclasses
 import os
 import pathlib
 import re
+import sys
+
+sys.path.insert(0, os.path.join(os.environ.get("DMSN_ROOT", "."), "dv", "unit", "hash"))
+
+from dmsn_filter_model import key_matrix as _key_matrix  # noqa: E402
 
 # Opcodes, flags and error codes
 OP_NOP, OP_ADD, OP_DELETE, OP_UNLINK, OP_REBUILD, OP_INSERT, OP_SWAP = range(7)
@@ -68,25 +73,8 @@ ZERO_KEY = tuple(IDENTITY for _ in range(DISTANCES))
 
 
 def key_matrix(low, high):
-    """K = L U over GF(2) from the two words of a distance, as eight row bytes."""
-    lower = list(IDENTITY)
-    upper = list(IDENTITY)
-    for row in range(8):
-        for column in range(row):
-            if low >> (row * (row - 1) // 2 + column) & 1:
-                lower[row] |= 1 << column
-    for column in range(8):
-        for row in range(column):
-            if high >> (column * (column - 1) // 2 + row) & 1:
-                upper[row] |= 1 << column
-    product = []
-    for row in range(8):
-        value = 0
-        for inner in range(8):
-            if lower[row] >> inner & 1:
-                value ^= upper[inner]
-        product.append(value)
-    return tuple(product)
+    """K = L U of one distance, as a tuple of eight row bytes."""
+    return tuple(_key_matrix(low, high))
 
 
 def random_key(random):
