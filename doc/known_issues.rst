@@ -40,38 +40,30 @@ Cover points in generate loops                  Verilator counts the instances o
                                                 property in a generate loop as one point, so the
                                                 comparator's cover points do not tell its two lanes
                                                 apart (``make coverage``)
-Top-level test checks                           Some top-level cases reach their corner without
-                                                asserting it: top_corners checks the reports of
-                                                the full-tracker, merged-miss and full-reorder
-                                                cases but only logs the fill count and the
-                                                stall, top_random_large random_errors only logs
-                                                how many reports carried the scan-error flag,
-                                                and random_resets resets even when no packet is
-                                                in flight after 500 polls. The cover points of
-                                                ``make coverage`` show whether each corner was
-                                                reached
-Extension row ownership                         The command engine checks that a row number
-                                                names a row of the table, not that the row is
-                                                free for a new-row ADD or lies in the bucket's
-                                                chain. A host that reuses a row too early
-                                                overwrites another chain inside the table
 Empty packets                                   A packet of zero bytes costs one idle output
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table
                                                 was committed
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 38 ps in the
+                                                the layout at the slow corner, by 41 ps in the
                                                 small build (record cache first stage, tag
-                                                compare to waiting-list allocation) and 18 ps
+                                                compare to waiting-list allocation) and 14 ps
                                                 in the large build (tracker match store read
                                                 address). No layout of a full-size build was
                                                 run to confirm it (``make synth``)
 Unbuffered paths                                Timed as synthesis writes it, before any buffer
                                                 is added, the netlist misses the clock on nets
-                                                of high fan-out, down to -1,716 ps (small) and
-                                                -7,062 ps (large, history read address to 32
-                                                macros). Layout must build buffer trees on
-                                                them (``make synth``)
+                                                of high fan-out, down to -1,607 ps (small,
+                                                record cache) and -6,211 ps (large, history
+                                                read address to 32 macros). Layout must build
+                                                buffer trees on them (``make synth``)
+Key write decision path                         A key write is refused from the engine's claim,
+                                                which is combinational from the head of the
+                                                prefetch buffer through the filter map and
+                                                family bits into the register block's write
+                                                response. Timed unbuffered it has 150 ps of
+                                                slack in the large build and 353 ps in the
+                                                small (``make synth``)
 Hold and reset timing                           Synthesis times setup at one corner only. Hold
                                                 and the minimum port delays, and recovery and
                                                 removal of the reset, which the constraints
@@ -110,22 +102,48 @@ Macro views                                     The RAM macro has no GDS and one
 Equivalence claim                               The routed units are proved in mode replace
                                                 with free registers, and clock crossings and
                                                 glitches are not checked (``make pnr``)
-Large-build random traffic                      The large build runs the random traffic, error
-                                                and reset runs on one seed each, with fewer
-                                                packets than the small build, and the
-                                                heavy-backpressure run only on the small build
-                                                (``make test-top_random_large``)
-Queue sizes at the ports                        The interface specification gives no reorder or
-                                                tracker size. The reorder test checks only that
-                                                the candidate count stands still while input
-                                                stalls grow, and the tracker test logs the fills
-                                                seen in one DRAM latency without checking them
-                                                (``make test-top_corners``)
-Shared fills                                    The interface specification allows but does not
-                                                require misses to one record to share a fill,
-                                                so the merged-miss test checks the reports and
-                                                only logs the fill count
-                                                (``make test-top_corners``)
+Suffix replay                                   Payload that repeats a loaded class key hits
+                                                that filter truly under every key, so rotation
+                                                does not help against it. With a run that
+                                                repeats a loaded key under a random key, the
+                                                large build raises 29.7 candidates per beat
+                                                and accepts 3.09% of beats. Only the later
+                                                per-group policing of candidate load would
+                                                bound it (``make test-top_attack_large``,
+                                                suffix_replay)
+Line rate with random keys                      The large build accepts 98.60% of beats with
+                                                random keys in both banks, 0.6 points above
+                                                the target (``make test-top_attack_large``,
+                                                line_rate_random_keys)
+Clear under a stream of sets                    A background clear yields the write port to
+                                                every filter set. Sets come at most one or two
+                                                per ADD, so a clear ends within a few hundred
+                                                cycles, but no property bounds its length, and
+                                                REBUILD waits for it
+Backdoor loads and the holds-bits flags         The figure tests preload filters through a
+                                                testbench backdoor, which cannot set a filter's
+                                                holds-bits flag. Such a filter is not cleared
+                                                when a SWAP retires it, as the specification
+                                                states for a filter that holds no bits, so a
+                                                test that preloads and then rotates must first
+                                                set one bit of each filter through the ring
+                                                (``make test-top_attack_large``)
+Key write with no strobe                        A key write to a free bank with every write
+                                                strobe low is accepted, changes no key word and
+                                                still flushes the descriptor prefetch. No test
+                                                drives it
+Key-write outcome in the model                  The reference model predicts whether a key
+                                                write is accepted only while the ring is empty
+                                                and no clear runs. While the engine works, the
+                                                rotation tests check each answer against
+                                                KEY_STATUS read before and after the write
+                                                (``make test-top_rotation``)
+Rotation depth in the large build               The attack test rotates classes 12 and 16 only,
+                                                to stay within its run time. Rotation of every
+                                                class runs on the small and layout builds
+                                                (``make test-top_rotation``,
+                                                ``make test-top_rotation_layout``,
+                                                ``make test-top_keys``)
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided

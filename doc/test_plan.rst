@@ -226,15 +226,17 @@ and 12).
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
-Every tracker entry in use                  tracker (entries_exhausted), top_corners     ``tracker_full``
-                                            (tracker_full)
+Every tracker entry in use, at most the     tracker (entries_exhausted), top_corners     ``tracker_full``
+build's record fills in flight, each ID     (tracker_full)
+reused only after its last beat
 Tracker holds the collector back            collector, top_errors, top_random,           ``tracker_backpressure``
                                             top_corners (tracker_full)
-Every reorder slot in use                   collector (slots_held_back), top_random,     ``reorder_full``
-                                            top_corners (reorder_full)
+Every reorder slot in use, and the input    collector (slots_held_back), top_random,     ``reorder_full``
+held within the reorder entries and the     top_corners (reorder_full)
+beats awaiting candidates
 Bare end mark of a packet without hits      collector (empty_beats)                      ``end_mark``
-Miss merged into an outstanding fill        cache (merged_misses), top_corners           ``miss_merged``
-                                            (miss_merged_into_fill)
+Miss merged into an outstanding fill, one   cache (merged_misses), top_corners           ``miss_merged``
+read of a line outstanding at a time        (miss_merged_into_fill)
 Every fill entry in use                     cache (fill_table_full)                      ``fill_table_full``
 Invalidate of a line a tracker entry waits  cache (invalidate_racing_fill), top_command  ``invalidate_waited_line``
 on                                          (delete_in_flight), top_corners
@@ -300,6 +302,10 @@ with row 0xFFFF
 Failure ROW for a row or expected head at   top_descriptor (row_checks, code_order)      ``failed_row``
 or past the extension rows, also one that
 wraps onto a row of the build
+Failure ROW for a new-row ADD on a row in   command (descriptor_sequence),               ``failed_row_in_use``,
+use and for a row unlink of a row not in    top_descriptor (row_ownership)               ``failed_row_unlink_free``
+use, with the tables unchanged; a row freed
+by UNLINK taken again
 ADD with new row to the last extension row  top_descriptor (row_checks)                  ``done_add_new_row``
 Order of the failure codes when one         top_descriptor (code_order)                  --
 descriptor has several faults
@@ -314,6 +320,58 @@ Restart after a failure                     command (failure_codes), top_command
 ENGINE_ENABLE holds the ring                command (disable_and_state)                  --
 Ring index wrap                             command (ring_index_wrap)                    --
 ADD cost                                    add_cost                                     --
+ADD cost right after a REBUILD that waited  add_cost (adds_around_rebuild_and_swap)      ``done_rebuild_after_clear``,
+for the spare's clear, and to the class                                                  ``done_add_rebuilding_class``
+under rebuild
+=========================================== ============================================ ===========================================
+
+Hash-Seed Rotation
+------------------
+
+The table covers the keyed filter hashes, the key banks, the filter
+families and the rotation procedure (specification sections 6, 8, 9.1, 10
+and 12).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Keyed hashes of both families, family       hash (keyed_windows), hash_large,            ``mixed_families``, ``family_b_probe``,
+select per class, zero key gives the        hash_layout, top_rotation                    ``all_family_b``
+release 1.0 hashes                          (rotate_all_classes)
+Rotation of every class from bank A to a    top_rotation (rotate_all_classes),           ``done_rebuild_family_b``,
+random key in bank B and back to a new key  top_rotation_layout (rotate_all_classes),    ``family_to_b``,
+in bank A, under traffic with ADD, DELETE   command (key_rotation)                       ``done_add_rebuilding_class``,
+and UNLINK                                                                               ``key_write_under_traffic``
+Key write to a bank in use refused with     top_keys (write_to_bank_in_use),             ``key_write_refused``
+SLVERR and without effect                   regs (key_write_accept_refuse,
+                                            key_write_timing)
+Key write while the engine claims the bank  regs (key_write_timing), command             ``key_write_other_bank_in_use``
+                                            (key_claims)
+Bank A keyed right after reset and before   top_keys (key_a_after_reset,                 ``key_write_bank_a``
+any load, also during the initialization    key_during_init), top_rotation
+sweep                                       (reset_mid_rotation)
+Bank writable again once the last retired   top_keys (bank_free_after_clear),            ``clear_completed``, ``key_write_bank_b``
+filter's clear completes                    top_rotation (rotate_all_classes)
+Key write with a REBUILD and its INSERTs    top_keys (prefetched_rehash), command        ``key_flush_with_prefetch``,
+already prefetched: every INSERT hashed     (key_flush_refetch)                          ``key_flush_while_executing``
+with the new key
+KEY_STATUS fields, key words write-only,    top_keys (key_status_fields), regs           --
+key word layout and strobes                 (key_word_layout, key_write_accept_refuse)
+Background clear with writes to other       bloom (background_clear,                     ``set_during_clear``,
+filters going ahead; ADD during a clear     random_sets_clears_probes), command          ``done_add_during_clear``
+                                            (key_rotation)
+SWAP of an empty filter starts no clear     command (empty_filter_retired)               --
+Collision payload under a known key         top_attack_large (collision_attack)          ``collector_backpressure``
+throttles the port, and after rotation to a
+random key runs at line rate
+Suffix-replay payload measured              top_attack_large (suffix_replay)             ``collector_backpressure``
+False-positive rate with random keys in     filter_accuracy (keyed_false_positive_rate)  ``family_b_probe``
+both banks
+Line rate with random keys in both banks    top_keys (line_rate_random_keys),            ``mixed_families``
+                                            top_attack_large (line_rate_random_keys)
+Reset in mid-rotation: both banks the       top_rotation (reset_mid_rotation)            ``reset_during_rebuild``
+identity, every filter family A and empty,
+then loading and traffic
 =========================================== ============================================ ===========================================
 
 Registers, Counters and Interrupts
@@ -325,7 +383,7 @@ The table covers the register file (specification section 10).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Reset values, access types and strobes      regs (reset_values, read_write_and_strobes)  --
-VERSION reads 0x0100 and ignores whole-word top_registers (version_register)             --
+VERSION reads 0x0101 and ignores whole-word top_registers (version_register)             --
 and single-byte writes, which are answered
 OKAY
 Unmapped address answered with SLVERR       regs (unmapped_slverr)                       ``read_slverr``, ``write_slverr``
@@ -352,8 +410,9 @@ Feature                                     Tests                               
 =========================================== ============================================ ===========================================
 Ports idle in reset                         regs (first_cycle_after_reset), ingress,     --
                                             release, hash (idle_after_reset)
-Reset under traffic                         top_reset (reset_mid_traffic), release       ``reset_under_traffic``
-                                            (reset_mid_traffic), top_random_large
+Reset under traffic, with packets in        top_reset (reset_mid_traffic), release       ``reset_under_traffic``
+flight                                      (reset_mid_traffic), top_random_large
+                                            (random_resets), top_random
                                             (random_resets)
 Reset with the ring part done discards the  top_updates (reset_mid_ring)                 --
 descriptors left and returns the ring
@@ -384,82 +443,105 @@ Each cover point is a ``cover property`` in the bound checker of the unit
 that it observes, and is counted over every instance and every test. The
 table lists them by checker.
 
-=========================== ============================= =======================================================
-Checker                     Cover point                   Hit when
-=========================== ============================= =======================================================
-``dmsn_ingress_checker``    ``sequence_gap``              A packet counts in SEQUENCE_GAPS
-\                           ``oversize_cut``              A packet counts in OVERSIZE_PACKETS
-\                           ``carried_bytes``             A first beat carries bytes of its flow
-\                           ``carried_bytes_full``        A first beat carries 63 bytes
-\                           ``empty_packet``              A first beat is the last and has no byte
-\                           ``fault_keep_before_last``    A beat before the last has a ``tkeep`` bit clear
-\                           ``fault_keep_hole``           A last beat has a hole in ``tkeep``
-\                           ``fault_sideband_changed``    A later beat's flow, seq, stream or groups differ
-\                           ``fault_eos``                 ``eos`` differs from ``tlast``
-\                           ``fault_flow_range``          A stream packet names a flow out of range
-\                           ``collector_backpressure``    ``tvalid`` is high with no collector credit left
-\                           ``tags_exhausted``            A first beat waits with no free tag
-\                           ``history_full``              A first beat waits with fewer than two free lines
-\                           ``rate_match_hold``           ``tvalid`` is high while the rate match holds the input
-``dmsn_collector_checker``  ``reorder_full``              Every reorder slot is held
-\                           ``tracker_backpressure``      A candidate waits on the tracker
-\                           ``end_mark``                  A bare end mark is sent
-``dmsn_tracker_checker``    ``tracker_full``              A candidate waits with every tracker entry in use
-\                           ``extension_walk``            A candidate goes on to an extension row
-\                           ``chain_limit_error``         A candidate reaches CHAIN_LIMIT with rows left
-\                           ``case_pair_fetched``         A row has agreeing case-sensitive and
-                                                          case-insensitive slots for one candidate
-\                           ``two_lane_lookup``           Two lookups of one candidate are taken together
-\                           ``match_drain``               Release drains IDs beyond the first two
-\                           ``row_write_meets_lookup``    A bucket row write meets a waiting candidate
-``dmsn_cache_checker``      ``miss_merged``               A lane 0 miss joins a fill already out
-\                           ``invalidate_waited_line``    An invalidation turns a fill stale before it returns
-\                           ``invalidate_returned_fill``  An invalidation turns a returned fill stale before it
-                                                          is installed
-\                           ``fill_table_full``           No fill entry is free
-\                           ``fill_error``                A fill holds an error response
-``dmsn_compare_checker``    ``match_in_carried_bytes``    A match starts in the carried bytes
-\                           ``match_from_earlier_beat``   A match starts in an earlier beat of the packet
-\                           ``nocase_match``              A case-insensitive record matches
-\                           ``malformed_record``          A record read without error gives an error result
-\                           ``read_error_record``         A record arrives with a read error
-``dmsn_release_checker``    ``report_cap_overflow``       A report lists 16 matches and sets overflow
-\                           ``first_match_overflow``      A report lists one match and sets overflow
-\                           ``report_gap``                A report sets the gap flag
-\                           ``report_scan_error``         A report sets the scan-error flag
-\                           ``report_oversize``           A report sets the oversize flag
-\                           ``output_backpressure``       ``m_axis_tvalid`` is high with ``m_axis_tready`` low
-``dmsn_axi_read_checker``   ``fill_read_error``           A record fill beat returns an error response
-\                           ``ring_read_error``           A ring read beat returns an error response
-``dmsn_command_cover``      ``done_nop``                  A NOP completes
-\                           ``done_add_home_row``         An ADD without the new row flag completes
-\                           ``done_add_new_row``          An ADD with a new extension row completes
-\                           ``done_delete``               A DELETE completes
-\                           ``done_unlink_slot``          An UNLINK of a slot completes
-\                           ``done_unlink_row``           An UNLINK of an extension row completes
-\                           ``done_rebuild``              A REBUILD completes
-\                           ``done_insert``               An INSERT completes
-\                           ``done_swap``                 A SWAP completes
-\                           ``done_commit``               A descriptor with commit completes
-\                           ``failed_opcode`` ..          STATUS.ERROR takes code 1 (OPCODE), 2 (HEAD), 3
-                            ``failed_row``                (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
-                                                          7 (CLASS), 8 (REBUILD), 9 (FLAGS) or 10 (ROW), one
-                                                          point each
-\                           ``restart_after_failure``     ENGINE_RESTART is written while the engine is stopped
-``dmsn_regs_cover``         ``cause_scan_error`` ..       Each interrupt cause is raised, one point each
+=========================== ================================= =======================================================
+Checker                     Cover point                       Hit when
+=========================== ================================= =======================================================
+``dmsn_ingress_checker``    ``sequence_gap``                  A packet counts in SEQUENCE_GAPS
+\                           ``oversize_cut``                  A packet counts in OVERSIZE_PACKETS
+\                           ``carried_bytes``                 A first beat carries bytes of its flow
+\                           ``carried_bytes_full``            A first beat carries 63 bytes
+\                           ``empty_packet``                  A first beat is the last and has no byte
+\                           ``fault_keep_before_last``        A beat before the last has a ``tkeep`` bit clear
+\                           ``fault_keep_hole``               A last beat has a hole in ``tkeep``
+\                           ``fault_sideband_changed``        A later beat's flow, seq, stream or groups differ
+\                           ``fault_eos``                     ``eos`` differs from ``tlast``
+\                           ``fault_flow_range``              A stream packet names a flow out of range
+\                           ``collector_backpressure``        ``tvalid`` is high with no collector credit left
+\                           ``tags_exhausted``                A first beat waits with no free tag
+\                           ``history_full``                  A first beat waits with fewer than two free lines
+\                           ``rate_match_hold``               ``tvalid`` is high while the rate match holds the input
+``dmsn_collector_checker``  ``reorder_full``                  Every reorder slot is held
+\                           ``tracker_backpressure``          A candidate waits on the tracker
+\                           ``end_mark``                      A bare end mark is sent
+``dmsn_tracker_checker``    ``tracker_full``                  A candidate waits with every tracker entry in use
+\                           ``extension_walk``                A candidate goes on to an extension row
+\                           ``chain_limit_error``             A candidate reaches CHAIN_LIMIT with rows left
+\                           ``case_pair_fetched``             A row has agreeing case-sensitive and
+                                                              case-insensitive slots for one candidate
+\                           ``two_lane_lookup``               Two lookups of one candidate are taken together
+\                           ``match_drain``                   Release drains IDs beyond the first two
+\                           ``row_write_meets_lookup``        A bucket row write meets a waiting candidate
+``dmsn_cache_checker``      ``miss_merged``                   A lane 0 miss joins a fill already out
+\                           ``invalidate_waited_line``        An invalidation turns a fill stale before it returns
+\                           ``invalidate_returned_fill``      An invalidation turns a returned fill stale before it
+                                                              is installed
+\                           ``fill_table_full``               No fill entry is free
+\                           ``fill_error``                    A fill holds an error response
+``dmsn_compare_checker``    ``match_in_carried_bytes``        A match starts in the carried bytes
+\                           ``match_from_earlier_beat``       A match starts in an earlier beat of the packet
+\                           ``nocase_match``                  A case-insensitive record matches
+\                           ``malformed_record``              A record read without error gives an error result
+\                           ``read_error_record``             A record arrives with a read error
+``dmsn_release_checker``    ``report_cap_overflow``           A report lists 16 matches and sets overflow
+\                           ``first_match_overflow``          A report lists one match and sets overflow
+\                           ``report_gap``                    A report sets the gap flag
+\                           ``report_scan_error``             A report sets the scan-error flag
+\                           ``report_oversize``               A report sets the oversize flag
+\                           ``output_backpressure``           ``m_axis_tvalid`` is high with ``m_axis_tready`` low
+``dmsn_axi_read_checker``   ``fill_read_error``               A record fill beat returns an error response
+\                           ``ring_read_error``               A ring read beat returns an error response
+``dmsn_command_cover``      ``done_nop``                      A NOP completes
+\                           ``done_add_home_row``             An ADD without the new row flag completes
+\                           ``done_add_new_row``              An ADD with a new extension row completes
+\                           ``done_delete``                   A DELETE completes
+\                           ``done_unlink_slot``              An UNLINK of a slot completes
+\                           ``done_unlink_row``               An UNLINK of an extension row completes
+\                           ``done_rebuild``                  A REBUILD completes
+\                           ``done_insert``                   An INSERT completes
+\                           ``done_swap``                     A SWAP completes
+\                           ``done_commit``                   A descriptor with commit completes
+\                           ``failed_opcode`` ..              STATUS.ERROR takes code 1 (OPCODE), 2 (HEAD), 3
+                            ``failed_row``                    (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
+                                                              7 (CLASS), 8 (REBUILD), 9 (FLAGS) or 10 (ROW), one
+                                                              point each
+\                           ``restart_after_failure``         ENGINE_RESTART is written while the engine is stopped
+\                           ``failed_row_in_use``             STATUS.ERROR takes ROW for a new-row ADD on a row in use
+\                           ``failed_row_unlink_free``        STATUS.ERROR takes ROW for a row unlink of a free row
+\                           ``key_flush_with_prefetch``       A key flush drops descriptors from the prefetch buffer
+\                           ``key_flush_while_executing``     A key flush arrives while a descriptor executes
+\                           ``done_rebuild_after_clear``      A REBUILD completes after waiting for the spare's clear
+\                           ``done_rebuild_family_b``         A REBUILD naming family B completes
+\                           ``done_add_rebuilding_class``     An ADD to the class under rebuild completes
+\                           ``done_add_during_clear``         An ADD completes while a background clear runs
+``dmsn_regs_cover``         ``cause_scan_error`` ..           Each interrupt cause is raised, one point each
                             ``cause_dram_error``
-\                           ``irq_raised``                ``irq`` is high
-\                           ``write_slverr``              A write is answered with SLVERR
-\                           ``read_slverr``               A read is answered with SLVERR
-``dmsn_top_checker``        ``rebuild_under_traffic``     A REBUILD runs with a beat in the front pipeline or a
-                                                          packet in progress
-\                           ``insert_under_traffic``      An INSERT runs likewise
-\                           ``swap_under_traffic``        A SWAP runs likewise
-\                           ``swap_waits_for_packet``     A SWAP waits while a packet in progress holds the old map
-\                           ``delete_during_fill``        A DELETE turns a fill stale
-\                           ``reset_under_traffic``       ``rst_n`` falls with a packet in progress or output
-                                                          pending
-=========================== ============================= =======================================================
+\                           ``irq_raised``                    ``irq`` is high
+\                           ``write_slverr``                  A write is answered with SLVERR
+\                           ``read_slverr``                   A read is answered with SLVERR
+\                           ``key_write_refused``             A key write is refused because its bank is in use
+\                           ``key_write_bank_a``              A key write to bank A is accepted
+\                           ``key_write_bank_b``              A key write to bank B is accepted
+\                           ``key_write_other_bank_in_use``   A key write is accepted while the other bank is in use
+``dmsn_hash_checker``       ``family_b_probe``                A valid beat has a class on family B
+\                           ``mixed_families``                A valid beat uses both families
+\                           ``all_family_b``                  A valid beat has every class on family B
+``dmsn_bloom_checker``      ``set_during_clear``              A set is accepted while a background clear runs
+\                           ``family_to_b``                   A filter's family changes to B
+\                           ``clear_completed``               A clear other than the reset sweep completes
+\                           ``family_b_probe``                A beat probes a family-B filter
+``dmsn_top_checker``        ``rebuild_under_traffic``         A REBUILD runs with a beat in the front pipeline or a
+                                                              packet in progress
+\                           ``insert_under_traffic``          An INSERT runs likewise
+\                           ``swap_under_traffic``            A SWAP runs likewise
+\                           ``swap_waits_for_packet``         A SWAP waits while a packet in progress holds the old map
+\                           ``delete_during_fill``            A DELETE turns a fill stale
+\                           ``key_write_under_traffic``       A key write is accepted with a beat in the front pipeline
+                                                              or a packet in progress
+\                           ``reset_under_traffic``           ``rst_n`` falls with a packet in progress or output
+                                                              pending
+\                           ``reset_during_rebuild``          ``rst_n`` falls during a rebuild with a packet in
+                                                              progress
+=========================== ================================= =======================================================
 
 Directed Cover Points
 =====================
