@@ -5,7 +5,8 @@
 import cocotb
 from cocotb.triggers import Timer
 
-from dmsn_env import CLOCK_NS, Env, finish, watchdog
+from dmsn_env import Env, finish, watchdog
+from dmsn_tb import CLOCK_NS
 from dmsn_tables import BUILDS, Signature
 
 
