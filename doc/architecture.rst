@@ -339,6 +339,13 @@ Latency                     Pipeline sum: ingress 4, window 1, hash 2, Bloom
                             queued in the last beats
 Adversarial rate            One candidate a cycle through the collector and
                             tracker, two record lanes per candidate
+Keyed hashes                Both families hash every window. 2 families x 32
+                            positions x 16 distances of keyed bytes, 8 AND2
+                            and 7 XOR2 per output bit, are 122,880 gates, the
+                            second family's running XOR about 200,000 XOR2
+                            and the family select 24,576 two-input muxes. The
+                            keyed bytes (8,192 flops) are the stage register,
+                            so the unit keeps its two stages
 =========================== ==================================================
 
 Target Workloads

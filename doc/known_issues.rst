@@ -74,7 +74,7 @@ Memory limit                                    Synthesis builds arrays of up to
                                                 in flops. Another array of 4,097 to 8,192 bits
                                                 that does not use a RAM wrapper would also
                                                 become flops without stopping the run
-Layout by unit                                  The layout build synthesizes to about 255,000
+Layout by unit                                  The layout build synthesizes to about 280,000
                                                 cells, so its 13 units are laid out apart and
                                                 the wiring between them and the reset
                                                 synchronizer are not laid out. Each unit's

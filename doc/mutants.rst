@@ -54,7 +54,10 @@ built from the seed (20261220 unless ``--seed`` is given) plus the next free
 id, so a draw from the same sources gives the same rows. Half of each unit's
 count, rounded up, is taken from control lines and the rest from data lines.
 Lines already in the table are skipped. Later draws add rows with
-``python3 scripts/mutants.py draw unit:count:test ...``.
+``python3 scripts/mutants.py draw unit:count:test ...``. With ``--since REV``
+a draw takes only the lines that differ from revision REV (every line of a
+file that REV does not hold), so that the rows of a new feature fall on its
+new lines.
 
 The table gives the draws that make up the table.
 
@@ -64,6 +67,7 @@ Draw                                                  Ids         Rows
 First draw                                            1 to 27     25
 ``cache:3:cache axi_read:1:axi_read``                 28 to 31    4
 ``collector:1:collector``                             32          1
+``--since`` 1.0: hash 2, bloom 2, command 4, regs 2    33 to 42    10
 ===================================================== =========== ============
 
 Running
@@ -94,46 +98,60 @@ The first run was made before the table was committed, and mutants 6, 7, 8,
 mutants 6, 7 and 15 were proved equivalent. Row 14 left the table because its
 copy does not build (it inverts an elaboration check). Row 13 left it because
 a later change to the collector removed its line, and row 32 was drawn in its
-place.
+place. Row 7 left it when the keyed hash unit repeated its line
+(``for (int position = 0; position < BEAT_BYTES; position++) begin``) within
+the distance at which the runner looks for a moved line, so the runner can no
+longer tell which copy the row names. Its equivalence proof left with it.
+Rows 33 to 42 were drawn on the lines added for hash-seed rotation.
 
-The latest ``make mutants`` run covered the 30 rows on 8 parallel copies in
-3 min 13 s of wall-clock time (row 32 was run alone afterwards). The table
-gives each row's outcome.
+The latest ``make mutants`` run, in the continuous integration run of a
+clean clone on 8 cores, covered the 39 rows: 35 killed, 2 proved equivalent
+and 2 waived. The table gives each row's outcome.
 
-==== ========== ===================================== ==============================
-Id   Test       Line                                  Outcome
-==== ========== ===================================== ==============================
-1    ingress    ``front/dmsn_flow_context.sv:248``    Killed
-2    ingress    ``front/dmsn_ingress.sv:196``         Killed
-3    ingress    ``front/dmsn_ingress.sv:135``         Killed
-4    ingress    ``front/dmsn_flow_context.sv:198``    Killed
-5    window     ``front/dmsn_window.sv:47``           Killed
-6    window     ``front/dmsn_window.sv:60``           Equivalent, proved
-7    hash       ``front/dmsn_hash.sv:84``             Equivalent, proved
-8    hash       ``front/dmsn_hash.sv:63``             Killed (``idle_after_reset``)
-9    bloom      ``front/dmsn_bloom_write.sv:160``     Killed
-10   bloom      ``front/dmsn_bloom_write.sv:155``     Killed
-11   bloom      ``front/dmsn_bloom.sv:191``           Waived
-12   collector  ``front/dmsn_collector.sv:115``       Killed
-15   history    ``back/dmsn_history.sv:103``          Equivalent, proved
-16   history    ``back/dmsn_history.sv:296``          Waived
-17   tracker    ``back/dmsn_tracker_entries.sv:471``  Killed
-18   tracker    ``back/dmsn_tracker.sv:167``          Killed
-19   tracker    ``back/dmsn_tracker.sv:225``          Killed
-20   compare    ``back/dmsn_compare.sv:301``          Killed
-21   compare    ``back/dmsn_compare.sv:94``           Killed
-22   release    ``back/dmsn_reorder.sv:334``          Killed
-23   release    ``back/dmsn_reorder.sv:219``          Killed
-24   release    ``back/dmsn_egress.sv:268``           Killed
-25   command    ``control/dmsn_command_fetch.sv:79``  Killed
-26   command    ``control/dmsn_command_fetch.sv:200`` Killed
-27   regs       ``control/dmsn_regs.sv:419``          Killed
-28   cache      ``back/dmsn_cache.sv:562``            Killed
-29   cache      ``back/dmsn_cache.sv:340``            Killed
-30   cache      ``back/dmsn_cache.sv:529``            Killed
-31   axi_read   ``control/dmsn_axi_read.sv:132``      Killed
-32   collector  ``front/dmsn_collector.sv:114``       Killed
-==== ========== ===================================== ==============================
+
+==== ========== ====================================== ==============================
+Id   Test       Line                                   Outcome
+==== ========== ====================================== ==============================
+1    ingress    ``front/dmsn_flow_context.sv:248``     Killed
+2    ingress    ``front/dmsn_ingress.sv:196``          Killed
+3    ingress    ``front/dmsn_ingress.sv:135``          Killed
+4    ingress    ``front/dmsn_flow_context.sv:198``     Killed
+5    window     ``front/dmsn_window.sv:47``            Killed
+6    window     ``front/dmsn_window.sv:60``            Equivalent, proved
+8    hash       ``front/dmsn_hash.sv:63``              Killed (``idle_after_reset``)
+9    bloom      ``front/dmsn_bloom_write.sv:160``      Killed
+10   bloom      ``front/dmsn_bloom_write.sv:155``      Killed
+11   bloom      ``front/dmsn_bloom.sv:191``            Waived
+12   collector  ``front/dmsn_collector.sv:115``        Killed
+15   history    ``back/dmsn_history.sv:103``           Equivalent, proved
+16   history    ``back/dmsn_history.sv:296``           Waived
+17   tracker    ``back/dmsn_tracker_entries.sv:471``   Killed
+18   tracker    ``back/dmsn_tracker.sv:167``           Killed
+19   tracker    ``back/dmsn_tracker.sv:225``           Killed
+20   compare    ``back/dmsn_compare.sv:301``           Killed
+21   compare    ``back/dmsn_compare.sv:94``            Killed
+22   release    ``back/dmsn_reorder.sv:334``           Killed
+23   release    ``back/dmsn_reorder.sv:219``           Killed
+24   release    ``back/dmsn_egress.sv:268``            Killed
+25   command    ``control/dmsn_command_fetch.sv:79``   Killed
+26   command    ``control/dmsn_command_fetch.sv:200``  Killed
+27   regs       ``control/dmsn_regs.sv:419``           Killed
+28   cache      ``back/dmsn_cache.sv:562``             Killed
+29   cache      ``back/dmsn_cache.sv:340``             Killed
+30   cache      ``back/dmsn_cache.sv:529``             Killed
+31   axi_read   ``control/dmsn_axi_read.sv:132``       Killed
+32   collector  ``front/dmsn_collector.sv:114``        Killed
+33   hash       ``front/dmsn_hash.sv:120``             Killed
+34   hash       ``front/dmsn_hash.sv:114``             Killed
+35   bloom      ``front/dmsn_bloom_write.sv:198``      Killed
+36   bloom      ``front/dmsn_bloom_write.sv:164``      Killed
+37   command    ``control/dmsn_command_filter.sv:59``  Killed
+38   command    ``control/dmsn_command.sv:91``         Killed
+39   command    ``control/dmsn_command_filter.sv:150``  Killed
+40   command    ``control/dmsn_command.sv:462``        Killed
+41   regs       ``control/dmsn_regs.sv:505``           Killed
+42   regs       ``control/dmsn_regs.sv:428``           Killed
+==== ========== ====================================== ==============================
 
 The file paths in the table are relative to ``rtl/``.
 
@@ -147,7 +165,7 @@ the input valid is low and the other inputs are random, over 20 rounds.
 Equivalence Proofs
 ==================
 
-Mutants 6, 7 and 15 raise a loop bound from ``<`` to ``<=``. The extra
+Mutants 6 and 15 raise a loop bound from ``<`` to ``<=``. The extra
 iteration writes an index past the end of its array, and that write is
 dropped. Its reads past the end feed only that write. Each is proved
 equivalent to the original module with eqy, Yosys and ``read_slang`` on the
@@ -155,7 +173,7 @@ layout build, with
 
 ::
 
-  python3 formal/mutants/prove.py 6 7 15
+  python3 formal/mutants/prove.py 6 15
 
 The script applies the row to a copy of the file under
 ``build/mutants-eqy/mN``, runs eqy with ``formal/mutants/mN.eqy`` and counts a
@@ -172,7 +190,6 @@ gives the proofs, run with 8 eqy jobs.
 Id   Module            Configuration                Partitions Result Time
 ==== ================= ============================ ========== ====== ==========
 6    ``dmsn_window``   ``formal/mutants/m6.eqy``    141        PASS   9 s
-7    ``dmsn_hash``     ``formal/mutants/m7.eqy``    534        PASS   1 min 56 s
 15   ``dmsn_history``  ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
 ==== ================= ============================ ========== ====== ==========
 
