@@ -110,7 +110,7 @@ report has the form shown below.
 
 ::
 
-  COVERAGE line=99.6% branch=99.2% covers=77/77 target=90%
+  COVERAGE line=99.4% branch=99.4% covers=98/98 target=90%
 
 The run exits non-zero when any of these holds:
 
@@ -158,9 +158,10 @@ Cover points are never excluded.
 Measured Figures
 ================
 
-The figures below were measured with ``make coverage JOBS=5`` on 8 cores
-shared with other jobs. All 45 registered tests were built and run on
-Verilator from a random start and all passed: 30 unit tests and 15 top-level
+The figures below were measured by ``make coverage`` in a continuous
+integration run of a clean clone on 8 cores, while a layout run shared the
+machine for its first half. All 51 registered tests were built and run on
+Verilator from a random start and all passed: 31 unit tests and 20 top-level
 tests. No model failed to build.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
@@ -169,24 +170,31 @@ are 100% for lines and branches except in the units named below it.
 ============ ========= ========
 Figure       Points    Measured
 ============ ========= ========
-Line         562/565   99.5%
-Branch       909/912   99.7%
-Cover points 77/77     --
+Line         620/624   99.4%
+Branch       950/956   99.4%
+Cover points 98/98     --
 ============ ========= ========
 
 The run ended with the line below and exit status 0.
 
 ::
 
-  COVERAGE line=99.5% branch=99.7% covers=77/77 target=90%
+  COVERAGE line=99.4% branch=99.4% covers=98/98 target=90%
 
-The points not hit are the default arms of two case statements in
-``dmsn_command.sv`` (lines 459 and 582) and of one in
-``dmsn_command_fetch.sv`` (line 148), and the ``TAIL_CARRIED`` return of
-``dmsn_flow_context.sv`` (line 72). The exclusions removed 15 points: 10 in
-``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
-``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``. The layout top
-level was excluded whole.
+The points not hit are the default arms of case statements in
+``dmsn_command.sv`` (lines 538 and 657), ``dmsn_command_fetch.sv`` (line
+149) and ``dmsn_command_filter.sv`` (line 235), the ``TAIL_CARRIED`` return
+of ``dmsn_flow_context.sv`` (line 72), and five branches of
+``dmsn_command_filter.sv``. Those five are the waits of the filter-write
+sequence for a set, a family change and the spare's clear to be accepted.
+The Bloom array accepts each of them at once outside the sweep after reset,
+and the engine runs only after that sweep, so no test can reach them. They
+are left in the figures rather than excluded. The exclusions removed 15
+points: 10 in ``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
+``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``.
 
-Built from scratch, the run took 1,480 s. The longest tests were top_figures
-(351 s) and top_random (306 s).
+Built from scratch, the run took 1,455 s. The longest tests were
+top_attack_large (648 s), top_figures (444 s) and top_random (386 s). The
+random-key line rate of the large build has since moved out of
+top_attack_large into top_line_rate_keys_large, so that the two run side by
+side.

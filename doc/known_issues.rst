@@ -111,10 +111,14 @@ Suffix replay                                   Payload that repeats a loaded cl
                                                 per-group policing of candidate load would
                                                 bound it (``make test-top_attack_large``,
                                                 suffix_replay)
-Line rate with random keys                      The large build accepts 98.60% of beats with
-                                                random keys in both banks, 0.6 points above
-                                                the target (``make test-top_attack_large``,
-                                                line_rate_random_keys)
+Large-build line rate margin                    The large build accepts 98.69% of beats on the
+                                                line-rate workload and 98.61% with random keys
+                                                in both banks, under 0.7 points above the
+                                                target. The 99.34% that release 1.0 reported
+                                                for the first is not reproduced by the release
+                                                1.0 sources either, which give 98.69%
+                                                (``make test-top_line_rate_large``,
+                                                ``make test-top_line_rate_keys_large``)
 Clear under a stream of sets                    A background clear yields the write port to
                                                 every filter set. Sets come at most one or two
                                                 per ADD, so a clear ends within a few hundred

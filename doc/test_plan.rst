@@ -20,10 +20,9 @@ that show it was reached. A test is named by its make target (``make
 test-NAME``) and, where it matters, by its test case in parentheses. A test
 is named only where its code was read. Where the feature's cover point lies in
 a checker that the test builds, the test's own coverage data also hit it in
-the measured run (Damson-DPI RTL Coverage, section 5). The top-level tests
-top_descriptor, top_registers, top_updates, top_random_large, top_beats_large
-and top_corners were registered after that run, so their cover points are
-named from their code and have not been counted yet.
+the measured run (Damson-DPI RTL Coverage, section 5), in which every
+registered test ran, except top_line_rate_keys_large, which was split from
+top_attack_large after it.
 
 Features
 ========
@@ -368,7 +367,7 @@ Suffix-replay payload measured              top_attack_large (suffix_replay)    
 False-positive rate with random keys in     filter_accuracy (keyed_false_positive_rate)  ``family_b_probe``
 both banks
 Line rate with random keys in both banks    top_keys (line_rate_random_keys),            ``mixed_families``
-                                            top_attack_large (line_rate_random_keys)
+                                            top_line_rate_keys_large
 Reset in mid-rotation: both banks the       top_rotation (reset_mid_rotation)            ``reset_during_rebuild``
 identity, every filter family A and empty,
 then loading and traffic

@@ -128,3 +128,10 @@ top_pressure_large_DIR    := dv/top
 top_pressure_large_MODULE := test_pressure_large
 top_pressure_large_FILES  := dv/top/large.f
 top_pressure_large_SEED   := 23
+
+TESTS += top_line_rate_keys_large
+top_line_rate_keys_large_TOP    := dmsn_top_large
+top_line_rate_keys_large_DIR    := dv/top
+top_line_rate_keys_large_MODULE := test_line_rate_keys_large
+top_line_rate_keys_large_FILES  := dv/top/large.f
+top_line_rate_keys_large_SEED   := 13

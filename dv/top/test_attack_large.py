@@ -12,7 +12,7 @@ from collide import false_windows, probe_rate
 from dmsn_env import finish, start
 from dmsn_tables import FAMILY_A, FAMILY_B, Signature, random_key
 from figures import LINE_RATE_TARGET, record_indices, standard_workload
-from keyed import BANK_NAMES, CLEAR_CYCLES, figure, keyed_line_rate, load_key, rotate
+from keyed import BANK_NAMES, CLEAR_CYCLES, figure, load_key, rotate
 
 ATTACK_CLASSES = (6, 7)
 WINDOWS_PER_CLASS = 400
@@ -204,11 +204,3 @@ async def suffix_replay(dut):
     figure("suffix_replay_accepted", f"{100 * accepted:.2f}%")
     dut._log.info("suffix replay is a listed weakness: only the reports are checked")
 
-
-# ============================================================================
-# Line rate with random keys
-# ============================================================================
-
-@cocotb.test()
-async def line_rate_random_keys(dut):
-    await keyed_line_rate(dut)

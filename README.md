@@ -7,9 +7,10 @@ bytes. A Bloom filter stage that never stalls raises candidates, and every
 candidate is verified exactly against signature records read from DRAM
 through a record cache. Matches are found across TCP segment boundaries, and
 signatures are added and deleted without a pause through generation-numbered
-updates.
+updates. The filter hashes are keyed by a secret key that the host replaces
+while traffic runs, so payload cannot be built to collide with loaded keys.
 
-This is release 1.0 of the block, and its VERSION register reads 0x0100.
+This is release 1.1 of the block, and its VERSION register reads 0x0101.
 
 ## Block diagram
 
@@ -45,8 +46,14 @@ This is release 1.0 of the block, and its VERSION register reads 0x0100.
 - Reports in end-offset order, capped at 16 matches with an overflow flag,
   and a first-match mode.
 - A descriptor ring for add, delete, unlink, rebuild, insert and swap, with
-  64-bit generations and every descriptor field checked against the build,
-  and 64-bit counters read as a snapshot.
+  64-bit generations, every descriptor field checked against the build and
+  extension rows owned by the chain that took them, and 64-bit counters read
+  as a snapshot.
+- Hash-seed rotation: two write-only key banks of 16 invertible 8-by-8
+  matrices, a family bit per filter that names the bank its bits were set
+  with, and rotation through the spare filter class by class. A key write to
+  a bank in use is refused, a retired filter is cleared in the background,
+  and no true occurrence is missed during a rotation.
 
 ## Builds
 
@@ -57,7 +64,7 @@ This is release 1.0 of the block, and its VERSION register reads 0x0100.
 | layout | 4              | 16    | 8               | 16             | rtl/dmsn_layout.f  | dmsn_top_layout   |
 
 The layout build is a reduced size of the same RTL for place-and-route
-trials. It still synthesizes to about 255,000 cells, so `make pnr` lays it
+trials. It still synthesizes to about 280,000 cells, so `make pnr` lays it
 out unit by unit (its 13 units below `dmsn_top`), each from the same layout
 settings (`syn/layout/config.mk`) and the same constraints as synthesis
 (`syn/dmsn.sdc`), at 400 MHz and at the slow (WC) and fast (BC) corners of
@@ -73,7 +80,10 @@ what continuous integration runs (`.ci/run`). Python packages are listed in
 `dv/requirements.txt`. Most random and directed top-level tests run on the
 small build. The large build runs the line-rate, latency and adversarial
 figures, a fixed-seed random regression with errors and resets under traffic
-(`top_random_large`) and the beat-width corner cases (`top_beats_large`). The
+(`top_random_large`), heavy backpressure and a second seed
+(`top_pressure_large`), the beat-width corner cases (`top_beats_large`) and
+the hash-collision attack (`top_attack_large`). The layout build runs a key
+rotation of both its classes (`top_rotation_layout`). The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
 A clean clone ran `.ci/run` in 29 minutes on 8 cores.
@@ -102,26 +112,31 @@ latest run on this repository. Targets are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-| Beats accepted at line rate, large build | >= 98% | 99.34% | `make test-top_line_rate_large` |
+| Beats accepted at line rate, large build | >= 98% | 98.69% | `make test-top_line_rate_large` |
 | Beats accepted at line rate, small build | >= 98% | 99.44% | `make test-top_figures` (line_rate) |
 | Same, DRAM answering out of order in 100 to 400 cycles | >= 98% | 99.48% | `make test-top_figures` (line_rate_out_of_order) |
 | Same, 12,000 signatures of 16 bytes or more, small build | >= 98% | 99.35% | `make test-top_figures` (line_rate_long_signatures) |
 | Same, 12,000 signatures of 16 bytes or more, large build | >= 98% | 98.51% | `make test-top_line_rate_long_large` |
-| Probe false-positive rate, 2,048 keys per class | 5.75e-4 +- 15% | 5.92e-4 | `make test-filter_accuracy` |
+| Probe false-positive rate, 2,048 keys per class | 5.75e-4 +- 15% | 5.92e-4 | `make test-filter_accuracy` (false_positive_rate) |
+| Same, random keys in both banks | 5.75e-4 +- 15% | 6.15e-4 | `make test-filter_accuracy` (keyed_false_positive_rate) |
+| Beats accepted at line rate, random keys in both banks, small / large | >= 98% | 99.42% / 98.61% | `make test-top_keys` (line_rate_random_keys), `make test-top_line_rate_keys_large` |
+| Collision payload of classes 12 and 16 under the known key: candidates per beat, beats accepted | port throttled | 2.83, 35.29% | `make test-top_attack_large` (collision_attack) |
+| Same payload after rotation to a random key | >= 98%, normal candidate rate | 0.54, 99.17% | `make test-top_attack_large` (collision_attack) |
+| Suffix-replay payload under a random key (listed weakness) | measured | 29.7, 3.09% | `make test-top_attack_large` (suffix_replay) |
 | Latency, all records cached, small / large | <= 48 cycles | 47 / 46 | `make test-top_figures`, `make test-top_figures_large` |
 | Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 305 / 303 | `make test-top_figures`, `make test-top_figures_large` |
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
-| Engine cycles per ADD | <= 32 | 20 max, 14.6 mean | `make test-add_cost` |
-| Line and branch coverage | >= 90% | 99.5% / 99.7% | `make coverage` |
-| Cover points of the test plan hit | all | 77 of 77 | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 equivalent, 2 waived | `make mutants` |
+| Engine cycles per ADD; right after a REBUILD; to the class under rebuild | <= 32 | 18 max, 14.5 mean; 16 max; 18 max | `make test-add_cost` |
+| Line and branch coverage | >= 90% | 99.4% / 99.4% | `make coverage` |
+| Cover points of the test plan hit | all | 98 of 98 | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 39 rows: 35 killed, 2 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
-| Update protocol and cache pipeline models | no error | no error (5.2 million states) | `make model` |
-| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +18 / +38 ps | `make synth` |
-| Layout build laid out by unit: standard cells, macros, area with macros | none set | 364,240 cells, 44 macros, 59,969 um2 | `make pnr` |
-| Nets routed, nets left open | every net routed | 373,464 routed, 0 open | `make pnr` |
+| Update protocol, cache pipeline and key rotation models | no error | no error (5.2, 0.2 and 4.0 million states) | `make model` |
+| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +14 / +41 ps | `make synth` |
+| Layout build laid out by unit: standard cells, macros, area with macros | none set | 391,405 cells, 44 macros, 63,722 um2 | `make pnr` |
+| Nets routed, nets left open | every net routed | 401,672 routed, 0 open | `make pnr` |
 | Router DRC violations | 0 | 0 | `make pnr` |
-| Worst setup slack at 400 MHz, WC / BC | >= 0 | 701.7 / 1307.9 ps | `make pnr` |
+| Worst setup slack at 400 MHz, WC / BC | >= 0 | 701.7 / 1235.3 ps | `make pnr` |
 | Worst hold slack, WC / BC | >= 0 | 13.9 / 5.1 ps | `make pnr` |
 | Worst reset recovery slack, WC / BC | >= 0 | 895.6 / 1467.4 ps | `make pnr` |
 | Worst reset removal slack, WC / BC | >= 0 | 20.3 / 29.2 ps | `make pnr` |
@@ -138,9 +153,9 @@ macros.
 
 | Build  | Cells   | Standard-cell area (um2) | Flops   | fakeregfile_64x64 | fakeram7_256x32 | Worst slack (ps) | Make target |
 |--------|---------|--------------------------|---------|-------------------|-----------------|------------------|-------------|
-| large  | 863,176 | 124,528                  | 146,254 | 4,397             | 0               | +18              | `make synth` |
-| small  | 351,512 | 50,997                   | 65,854  | 1,704             | 0               | +38              | `make synth` |
-| layout | 254,877 | 41,003                   | 73,433  | 44                | 0               | +82              | `make synth-layout` (run by `make pnr`) |
+| large  | 1,099,311 | 155,447                | 142,299 | 4,397             | 0               | +14              | `make synth` |
+| small  | 426,603 | 61,736                   | 69,347  | 1,704             | 0               | +41              | `make synth` |
+| layout | 279,226 | 43,670                   | 76,139  | 44                | 0               | +39              | `make synth-layout` (run by `make pnr`) |
 
 The known issues and weaknesses are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
