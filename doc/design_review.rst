@@ -108,11 +108,11 @@ plan. The table lists every finding.
 ID     Failing case                                 Severity Fix                                            Covered by
 ====== ============================================ ======== ============================================== ============================
 DR-19  The engine hashes descriptors at fetch.      serious  The prefetch hashes with both families and     top_keys prefetched_rehash,
-       REBUILD 0 naming B and INSERTs k1 to k7               execution picks the family of the filter it    command unit test
-       were prefetched while the spare was still             writes. Every accepted key write flushes the   (key flush cases)
-       family A, or before the host rewrote bank B           prefetch, so the descriptors behind it are
-       with the engine paused, so their bits were            fetched and hashed again. A bank is also in
-       set with the wrong family or key and k1 was           use while a descriptor that sets bits with it
+       REBUILD 0 naming B and INSERTs k1 to k7               execution picks the family of the filter it    command
+       were prefetched while the spare was still             writes. Every accepted key write flushes the   (key_flush_refetch,
+       family A, or before the host rewrote bank B           prefetch, so the descriptors behind it are     key_claims), ``make model``
+       with the engine paused, so their bits were            fetched and hashed again. A bank is also in    (key rotation and its
+       set with the wrong family or key and k1 was           use while a descriptor that sets bits with it  switches)
        missed after SWAP                                     executes
 DR-20  Payload that repeats a loaded class key      serious  The claim is limited to chosen collisions.     top_attack_large
        (zeros against a key of six zero bytes)               The suffix-replay rate is measured and         collision_attack and
@@ -120,10 +120,10 @@ DR-20  Payload that repeats a loaded class key      serious  The claim is limite
        candidate a position, and the port falls to
        about a thirtieth of line rate. The plan
        claimed that rotation defeats the attack
-DR-21  An ADD right after a REBUILD waited for the  serious  A retired filter is cleared in the background  add_cost (ADD after REBUILD
-       64-cycle clear of the spare and took about            after SWAP, writes to other filters go ahead   and ADD to the class under
-       65 engine cycles against 32                           during a clear, and REBUILD completes only     rebuild), command checker
-                                                             when the spare is empty                        assertion that no set waits
+DR-21  An ADD right after a REBUILD waited for the  serious  A retired filter is cleared in the background  add_cost (the ADDs
+       64-cycle clear of the spare and took about            after SWAP, writes to other filters go ahead   around REBUILD and SWAP),
+       65 engine cycles against 32                           during a clear, and REBUILD completes only     command checker assertion
+                                                             when the spare is empty                        that no set waits
 DR-22  After reset every filter is family A, so     serious  A bank is in use only while a filter of its    top_keys key_a_after_reset
        bank A counted as in use and could not be             family holds bits, so both banks are free
        keyed, and every load ran on the public               after reset
