@@ -373,6 +373,11 @@ identity, every filter family A and empty,
 then loading and traffic
 =========================================== ============================================ ===========================================
 
+The prefetch flush was checked against its absence. With the key flush input
+of the command engine tied low in a scratch copy of ``dmsn_top``, top_keys
+(prefetched_rehash) fails and its other six cases pass, and the command unit
+test (key_flush_refetch) fails likewise.
+
 Registers, Counters and Interrupts
 ----------------------------------
 

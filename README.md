@@ -97,7 +97,7 @@ A clean clone ran `.ci/run` in 29 minutes on 8 cores.
 | `make mutants` | The planted-fault table in dv/mutants.tsv, each fault in a copy     |
 | `make formal` | SymbiYosys properties of the tracker and release on the layout build |
 | `make coverage` | Line, branch and cover-point coverage of every registered test on Verilator |
-| `make model` | The Murphi models of the update protocol (not in CI)                   |
+| `make model` | The Murphi models of the update protocol, the cache pipeline and key rotation (not in CI) |
 | `make synth` | Synthesis of the large and small builds at the slow corner with the RAM macros, and a summary of area and timing (not in CI); `make synth-BUILD` for one build |
 | `make pnr`   | Layout of the layout build unit by unit at both corners, equivalence of each routed unit, and `make gate` (not in CI) |
 | `make gate`  | The gate-level scan test and reset check of the layout build's netlist (not in CI) |
