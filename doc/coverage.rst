@@ -159,10 +159,9 @@ Measured Figures
 ================
 
 The figures below were measured by ``make coverage`` in a continuous
-integration run of a clean clone on 8 cores, while a layout run shared the
-machine for its first half. All 51 registered tests were built and run on
-Verilator from a random start and all passed: 31 unit tests and 20 top-level
-tests. No model failed to build.
+integration run of a clean clone on 8 cores. All 52 registered tests were
+built and run on Verilator from a random start and all passed: 31 unit tests
+and 21 top-level tests. No model failed to build.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -193,8 +192,5 @@ are left in the figures rather than excluded. The exclusions removed 15
 points: 10 in ``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
 ``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``.
 
-Built from scratch, the run took 1,455 s. The longest tests were
-top_attack_large (648 s), top_figures (444 s) and top_random (386 s). The
-random-key line rate of the large build has since moved out of
-top_attack_large into top_line_rate_keys_large, so that the two run side by
-side.
+Built from scratch, the run took 1,556 s. The longest tests were
+top_figures (581 s), top_attack_large (578 s) and top_random (493 s).

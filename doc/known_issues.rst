@@ -136,6 +136,14 @@ Key write with no strobe                        A key write to a free bank with 
                                                 strobe low is accepted, changes no key word and
                                                 still flushes the descriptor prefetch. No test
                                                 drives it
+Continuous integration time                     A clean clone runs ``.ci/run`` in 48 minutes on
+                                                8 cores, against an aim of half an hour. The
+                                                coverage stage takes 26 minutes, because it runs
+                                                every registered test on Verilator, and the 21
+                                                top-level tests take 6,478 s of its 7,345 s of
+                                                test time. On a 2-core machine the run would
+                                                exceed the two hours that continuous integration
+                                                allows
 Key-write outcome in the model                  The reference model predicts whether a key
                                                 write is accepted only while the ring is empty
                                                 and no clear runs. While the engine works, the

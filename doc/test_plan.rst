@@ -21,8 +21,7 @@ test-NAME``) and, where it matters, by its test case in parentheses. A test
 is named only where its code was read. Where the feature's cover point lies in
 a checker that the test builds, the test's own coverage data also hit it in
 the measured run (Damson-DPI RTL Coverage, section 5), in which every
-registered test ran, except top_line_rate_keys_large, which was split from
-top_attack_large after it.
+registered test ran.
 
 Features
 ========

@@ -86,7 +86,8 @@ the hash-collision attack (`top_attack_large`). The layout build runs a key
 rotation of both its classes (`top_rotation_layout`). The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
-A clean clone ran `.ci/run` in 29 minutes on 8 cores.
+A clean clone ran `.ci/run` in 48 minutes on 8 cores, against an aim of half an
+hour (see the known issues).
 
 | Target       | What it does                                                           |
 |--------------|------------------------------------------------------------------------|
