@@ -38,28 +38,31 @@ Units
 The table gives each unit's module and storage. Every unit sits in its own
 file and carries its assertions in a bound checker (``rtl/checkers``).
 
-=============== ================== =========================================================
-Unit            Module             Storage
-=============== ================== =========================================================
-Ingress         ``dmsn_ingress``   Flow context RAM (tail, carried count, expected sequence,
-                                   valid), tag and line counters
-Window          ``dmsn_window``    15 bytes of history in flops
-Hash            ``dmsn_hash``      Pipeline flops
-Bloom array     ``dmsn_bloom``     9 filters x 8 segments x (2 x copies + 1) RAMs of
-                                   64 x 64 bits, family and holds-bits flags
-Collector       ``dmsn_collector`` Hit FIFO
-History         ``dmsn_history``   Line RAM (two read copies), packet table
-Tracker         ``dmsn_tracker``   Bucket table RAM, entries, match store
-Cache           ``dmsn_cache``     Tags in flops, data RAM with two read ports, fill table,
-                                   landing buffers
-Comparator      ``dmsn_compare``   Pipeline flops
-Release         ``dmsn_release``   Reorder RAM, two report slots
-Command engine  ``dmsn_command``   Descriptor prefetch buffer, one in-use flop per
-                                   extension row (1,024, or 16 in the layout build)
-AXI read port   ``dmsn_axi_read``  Flops
-Registers       ``dmsn_regs``      Flops, counter snapshot, key words and key
-                                   matrices of both banks
-=============== ================== =========================================================
+=============== ==================== =========================================================
+Unit            Module               Storage
+=============== ==================== =========================================================
+Ingress         ``dmsn_ingress``     Flow context RAM (tail, carried count, expected sequence,
+                                     valid), tag and line counters
+Reassembly      ``dmsn_reassembly``  Hole table in flops, segment descriptor RAM, line
+                                     buffer RAM of 64-byte lines with next-line RAM, free
+                                     lists of lines and descriptors
+Window          ``dmsn_window``      15 bytes of history in flops
+Hash            ``dmsn_hash``        Pipeline flops
+Bloom array     ``dmsn_bloom``       9 filters x 8 segments x (2 x copies + 1) RAMs of
+                                     64 x 64 bits, family and holds-bits flags
+Collector       ``dmsn_collector``   Hit FIFO
+History         ``dmsn_history``     Line RAM (two read copies), packet table
+Tracker         ``dmsn_tracker``     Bucket table RAM, entries, match store
+Cache           ``dmsn_cache``       Tags in flops, data RAM with two read ports, fill table,
+                                     landing buffers
+Comparator      ``dmsn_compare``     Pipeline flops
+Release         ``dmsn_release``     Reorder RAM, two report slots
+Command engine  ``dmsn_command``     Descriptor prefetch buffer, one in-use flop per
+                                     extension row (1,024, or 16 in the layout build)
+AXI read port   ``dmsn_axi_read``    Flops
+Registers       ``dmsn_regs``        Flops, counter snapshot, key words and key
+                                     matrices of both banks
+=============== ==================== =========================================================
 
 The record cache keeps its tags in flops, not in a RAM macro, because both
 lookup lanes compare all four ways of their set in the cycle of the lookup,
@@ -194,6 +197,29 @@ later, and in that cycle the engine takes no descriptor, drops its prefetch
 buffer, hash pipeline and ring reads in flight, and fetches again from the
 descriptor after the one in execution.
 
+Reassembly buffer
+-----------------
+
+Ingress classes each stream segment at its stage S3 and sends the reassembly
+buffer one request per decision: a hold, a join or a refusal that joins a
+flush, with the held beats behind it on a write port of one beat a cycle. The
+flow match of the hole table is taken at S1 from the first beat, and the
+hole entry's start, TCP end and state are read at S3 from flops, so a
+decision sees every update made before its cycle. After a scanned last beat
+of a flow that holds segments, ingress compares the flow's new expected
+sequence with the start of the held bytes at S4 and asks for a fill or a
+flush. The buffer keeps its admission counts of lines and descriptors,
+charges a largest packet of lines to a segment until its last beat, and
+tells ingress at S3 whether a hold fits with the reserve.
+
+A release pending in the buffer stops ``s_axis`` at the next packet
+boundary. The release reader starts an entry's list only once ingress is
+quiet (no input packet in progress and no input beat in S1 to S4), so
+nothing can still join it, and then offers the held segments to the ingress
+arbiter as beats with their saved sideband. Released beats take the same
+path as input beats from S0 on, and take tags, lines, credit, generation and
+map there.
+
 Bucket table port
 -----------------
 
@@ -229,10 +255,15 @@ stages of every unit, one cycle each, and its latency in cycles.
 ============ ======= ==========================================================
 Unit         Latency Stages
 ============ ======= ==========================================================
-Ingress      4       S0 ready and allocation of tag, lines and offset. S1 byte
-                     count, faults, length, context control read. S2
-                     forwarding, sequence compare, carried count, tail read.
-                     S3 tail select and shift. S4 outputs and context write
+Ingress      4       S0 arbiter (released beats first at a packet boundary),
+                     ready, offset, reservation of tag, lines and credit. S1
+                     byte count, faults of port beats, length and TCP length,
+                     context control read, hole lookup. S2 forwarding,
+                     sequence compare and subtractions against each source,
+                     carried count, tail read. S3 window compare and class,
+                     hold decision, divert with refund, tag and line
+                     allocation, commit suppression, tail select and shift.
+                     S4 outputs, context write and release request
 Window       1       History select, fold and window validity
 Hash         2       S1 keyed bytes of both families. S2 per-distance
                      products, per-class increments, prefix XOR across

@@ -39,6 +39,9 @@ Record fills in flight          32           16           4
 Tracker entries                 128          32           8
 Reorder entries                 512          128          16
 Beats awaiting candidates       64           32           16
+Held-segment lines of 64 bytes  2,048        1,024        64
+Held-segment descriptors        256          64           8
+Hole entries                    64           16           4
 =============================== ============ ============ ============
 
 The wrapper modules ``dmsn_top_large``, ``dmsn_top_small`` and
@@ -175,6 +178,190 @@ of one flow always see the context left by the packet before them.
 The carried bytes take part in matching as if they directly preceded the
 payload, so a signature may start in an earlier segment and end in this one.
 
+This table holds with reassembly off. With reassembly on, segments are
+classed as given in section TCP Reassembly.
+
+TCP Reassembly
+==============
+
+With reassembly on, a stream segment that arrives ahead of its flow's
+expected sequence is held in an on-chip buffer until the missing bytes have
+been scanned. It then enters the scanner in sequence with its carried bytes,
+so a signature split across the hole is found as if the segments had arrived
+in order. Reassembly covers reordering upstream of the block, over
+microseconds. It does not cover a loss, because the segments after a lost
+one are held and the sender retransmits only after its own timeout. A loss
+therefore ends in a timeout flush, and HOLD_LIMIT should be set to the
+expected reordering depth.
+
+Reassembly is off after reset and is turned on by CTRL.REASSEMBLY. While it
+is off the block behaves as described in the rest of this document, and the
+buffer holds nothing.
+
+Classing
+--------
+
+A segment is a packet with the stream bit set and a flow below the build's
+tracked flows. Each segment that arrives at ``s_axis`` is classed when its
+first beat is accepted, by its sequence number ``s``, its TCP end ``e`` and
+the expected sequence ``x`` of its flow context, all modulo 2^32. The TCP end
+is ``s`` plus every byte of the segment, those after an oversize cut
+included. The segment is ahead of ``x`` by ``s - x`` and behind by
+``x - s``, each taken modulo 2^32. A distance from 1 to HOLD_WINDOW is
+within the window. A segment has zero bytes when its first beat is its last
+and carries no byte. The table gives the outcome of each case with
+reassembly on.
+
+======================================== =============================== ================================
+Case                                     Scan                            Context after the segment
+======================================== =============================== ================================
+``s = x``                                Carried bytes, no gap flag      Continued to ``e``
+Ahead within the window, held            Later, at its release           Unchanged until the release
+Ahead within the window, refused, flow   No carry, gap flag              Started at ``e``
+holds nothing
+Ahead by any distance below 2^31, not    Joins a flush of the flow       Unchanged until the release
+held, flow holds segments
+Behind within the window, ``e`` at or    No carry, gap flag              Unchanged
+before ``x``
+Behind within the window, ``e`` after    No carry, gap flag              Started at ``e``
+``x``
+Zero bytes, ``s`` not ``x``              No carry, gap flag              Unchanged
+Flow holds nothing and ``s`` outside     As with reassembly off          As with reassembly off
+the window, or context invalid
+Behind outside the window                As with reassembly off          As with reassembly off
+======================================== =============================== ================================
+
+A segment of a flow whose held segments are being released joins the end of
+that release whatever its class, unless it has zero bytes. "Started at
+``e``" means the context is valid with expected sequence ``e``, as when a
+packet starts a context with reassembly off. With reassembly on, the
+expected sequence of a valid context therefore moves backward only when a
+segment behind it by more than HOLD_WINDOW restarts it, and a duplicate, a
+keepalive or an overlapping retransmission never pulls it back. A segment of zero bytes is never held and never joins.
+
+A segment that leaves the buffer is classed again by the same table when it
+enters the scanner, but it is never held again and never joins.
+
+Holding
+-------
+
+A segment ahead of ``x`` within the window is held when all of the
+following are true:
+
+* the flow holds nothing, or ``s`` equals the TCP end of the flow's last
+  held segment (even when that segment was cut for oversize),
+* the flow has a hole entry, or a free hole entry exists,
+* the buffer has room for the segment and the reserve.
+
+A held segment takes no packet tag, history line, collector credit or
+reorder slot, and nothing leaves the output for it until it is released.
+Tags, history lines and payload offsets are assigned after the hold
+decision, so a held segment leaves no gap in them. Each flow has at most one
+hole.
+
+The buffer keeps each held segment as a descriptor and a chain of 64-byte
+lines. A segment of ``n`` kept bytes takes ``ceil(n / 64)`` lines. While a
+segment is being received its length is not yet known, so it is charged a
+largest packet of lines until its last beat, and the lines it did not use
+are then returned.
+
+The hold decision is taken three cycles after a first beat is accepted, and
+a release decision four cycles after the last beat of the segment that
+triggers it. The input withholds at least two cycles after every last beat
+(see Timing), so when a release becomes pending at most one further segment
+has been accepted and not yet decided. That segment may have to join a
+release. The reserve is therefore one largest packet of lines and one
+descriptor, and a segment is held only while, before it is taken, at least
+two largest packets of lines (288 lines in the large and small builds, 32 in
+the layout build) and two descriptors are free. A join always finds room.
+
+Release
+-------
+
+After each segment of a flow that holds segments has been scanned, the
+flow's context is compared with the start of the held bytes (the sequence
+number of the first held segment).
+
+* When the expected sequence equals the start, the hole is filled and the
+  held segments are released in sequence.
+* When the expected sequence has passed the start (it is ahead of the start
+  by 1 to 2^31 - 1), or the context is invalid, the held segments are
+  released as a flush.
+* Otherwise, for example after a partial fill, nothing is released.
+
+A segment of a flow that holds segments which is ahead of ``x`` but not held
+(a second hole, outside the window, or no room) starts a flush of the flow
+and joins its end, so it is never scanned ahead of the segments that arrived
+before it. A hole entry is flushed when more than HOLD_LIMIT cycles have
+passed since the hold that created it. Turning reassembly off flushes every
+entry, including one created in the cycle of that register write.
+
+Released segments enter the scanner at the next packet boundary, ahead of
+new input, one beat a cycle, in the order in which they were held, joiners
+last. ``s_axis_tready`` is low at a packet boundary while any release is
+pending or in progress, and a packet in progress on ``s_axis`` is finished
+first. The input never waits on account of a flow that holds nothing.
+
+A release becomes pending in the fifth cycle after the last beat of the
+scanned segment that decided it was accepted, in the fourth cycle after the
+first beat of a refused segment that starts a flush, and in the cycle after
+a timeout or a CTRL write flushes an entry. A segment whose first beat is
+accepted before the release becomes pending is accepted before the decision.
+It joins the release when it belongs to the same flow, and is scanned ahead
+of the release otherwise. Because of the withhold, at most one segment is
+accepted in that way. When several flows are released together (a timeout of
+several entries, or reassembly turned off), the order of the flows is free
+and each flow's segments keep their order.
+
+Packet state
+------------
+
+A segment that leaves the buffer takes CUR_GEN, FIRST_MATCH and the filter
+map when it enters the scanner, like any packet, so a SWAP or a commit never
+waits for a held segment. It keeps the sideband (flow, sequence number,
+rule-group mask) of its first beat at the port, and its report header
+carries the held flag. The packet order on the output is the order of entry
+into the scanner, and the latency figures count from the cycle a segment
+enters the scanner.
+
+PACKETS_IN, BYTES_IN, OVERSIZE_PACKETS, PROTOCOL_FAULTS and INPUT_STALLS
+count at the port, once for each segment, held or not. SEQUENCE_GAPS counts
+packets with the gap flag when they are scanned. A held segment longer than
+the largest packet is cut at the port, keeps its first bytes up to the
+largest packet, and is released with the oversize flag. Its TCP end is that
+of the whole segment, so the next contiguous segment can still be held. As
+any cut packet, it leaves its flow context invalid when it is scanned, so
+the flow's later held segments are scanned without carry.
+
+Limits
+------
+
+The table gives what happens at each limit of the buffer.
+
+=============================== ===============================================
+Limit                           Outcome
+=============================== ===============================================
+Lines or descriptors below the  The segment is refused: scanned at once with the
+admission level                 gap flag when its flow holds nothing, joining a
+                                flush of its flow otherwise. REFUSED_HOLDS
+                                counts it.
+No free hole entry              As above, for a flow that holds nothing.
+Second hole in one flow         The segment is refused and joins a flush of the
+                                flow.
+Ahead by more than HOLD_WINDOW  Scanned as with reassembly off when the flow
+                                holds nothing, joining a flush otherwise.
+HOLD_LIMIT                      The entry is flushed between HOLD_LIMIT + 1 and
+                                HOLD_LIMIT + HOLE_ENTRIES + 8 cycles after the
+                                hold decision that created it.
+Reassembly turned off           Every entry is flushed. Later segments are
+                                classed as with reassembly off.
+Reset                           Every held segment is discarded.
+Oversize held segment           Held cut at the largest packet, released with
+                                the oversize flag.
+Zero-byte segment               Never held, never joins.
+=============================== ===============================================
+
+
 Output Stream
 =============
 
@@ -207,6 +394,8 @@ Bits      Field         Meaning
 10        scan_error    A record could not be read, was malformed, or a
                         bucket chain was longer than CHAIN_LIMIT
 11        oversize      The packet was cut at the largest packet
+12        held          The packet was released from the reassembly
+                        buffer
 29:16     length        Payload bytes sent
 63:30     reserved      Zero
 127:64    generation    The packet's generation
@@ -617,49 +806,59 @@ A write to a key word of a bank in use returns SLVERR and changes nothing. An
 accepted key write flushes the descriptor prefetch buffer, so every descriptor
 not yet taken for execution is fetched again and hashed with the new key.
 
-======= ================ ====== ============ ========================================
-Offset  Name             Access Reset        Fields
-======= ================ ====== ============ ========================================
-0x000   ID               RO     0x444D534E
-0x004   BUILD            RO     build        7:0 bytes per beat, 11:8 classes,
-                                             31:16 tracker entries
-0x008   CTRL             RW     0x1          0 SCAN_ENABLE, 1 FIRST_MATCH,
-                                             2 ENGINE_ENABLE, 3 ENGINE_RESTART
-                                             (write 1, reads 0)
-0x00C   STATUS           RO     0            0 INIT_DONE, 3:2 engine state
-                                             (0 idle, 1 running, 2 waiting,
-                                             3 stopped), 7:4 ERROR
-0x010   INT_STATUS       W1C    0            One bit per cause (section 10.3)
-0x014   INT_ENABLE       RW     0            One bit per cause
-0x018   TABLE_BASE_LO    RW     0            Record table address, low word
-0x01C   TABLE_BASE_HI    RW     0
-0x020   RING_BASE_LO     RW     0            Ring address, low word
-0x024   RING_BASE_HI     RW     0
-0x028   RING_SIZE        RW     0            4:0 log2 of the ring's entries
-0x02C   RING_PRODUCER    RW     0            15:0
-0x030   RING_CONSUMER    RO     0            15:0
-0x034   CHAIN_LIMIT      RW     4            7:0 extension rows walked at most
-0x038   DRAIN_GEN_LO     RW     0xFFFFFFFF
-0x03C   DRAIN_GEN_HI     RW     0xFFFFFFFF
-0x040   CUR_GEN_LO       RO     0
-0x044   CUR_GEN_HI       RO     0
-0x048   OLDEST_GEN_LO    RO     0
-0x04C   OLDEST_GEN_HI    RO     0
-0x050   FILTER_MAP       RO     0x76543210   Physical filter of class c in 4c+3:4c
-0x054   SNAPSHOT         WO     0            Write 1 to copy every counter
-0x058   VERSION          RO     release      15:8 major, 7:0 minor release
-0x05C   KEY_STATUS       RO     0            1:0 bank in use (bit 0 A, bit 1 B),
-                                             4+f family of filter f (1 for B),
-                                             16+f filter f holds bits
-0x100   counters         RO     0            Counter n at 0x100 + 8n (low word)
-                                             and 0x104 + 8n (high word)
-0x200   KEY_A            WO     0            Bank A, distance d at 0x200 + 8d
-                                             (low word) and 0x204 + 8d (high)
-0x280   KEY_B            WO     0            Bank B, distance d at 0x280 + 8d
-                                             (low word) and 0x284 + 8d (high)
-======= ================ ====== ============ ========================================
+======= ================== ====== ============ ========================================
+Offset  Name               Access Reset        Fields
+======= ================== ====== ============ ========================================
+0x000   ID                 RO     0x444D534E
+0x004   BUILD              RO     build        7:0 bytes per beat, 11:8 classes,
+                                               31:16 tracker entries
+0x008   CTRL               RW     0x1          0 SCAN_ENABLE, 1 FIRST_MATCH,
+                                               2 ENGINE_ENABLE, 3 ENGINE_RESTART
+                                               (write 1, reads 0), 4 REASSEMBLY
+0x00C   STATUS             RO     0            0 INIT_DONE, 3:2 engine state
+                                               (0 idle, 1 running, 2 waiting,
+                                               3 stopped), 7:4 ERROR
+0x010   INT_STATUS         W1C    0            One bit per cause (section 10.3)
+0x014   INT_ENABLE         RW     0            One bit per cause
+0x018   TABLE_BASE_LO      RW     0            Record table address, low word
+0x01C   TABLE_BASE_HI      RW     0
+0x020   RING_BASE_LO       RW     0            Ring address, low word
+0x024   RING_BASE_HI       RW     0
+0x028   RING_SIZE          RW     0            4:0 log2 of the ring's entries
+0x02C   RING_PRODUCER      RW     0            15:0
+0x030   RING_CONSUMER      RO     0            15:0
+0x034   CHAIN_LIMIT        RW     4            7:0 extension rows walked at most
+0x038   DRAIN_GEN_LO       RW     0xFFFFFFFF
+0x03C   DRAIN_GEN_HI       RW     0xFFFFFFFF
+0x040   CUR_GEN_LO         RO     0
+0x044   CUR_GEN_HI         RO     0
+0x048   OLDEST_GEN_LO      RO     0
+0x04C   OLDEST_GEN_HI      RO     0
+0x050   FILTER_MAP         RO     0x76543210   Physical filter of class c in 4c+3:4c
+0x054   SNAPSHOT           WO     0            Write 1 to copy every counter
+0x058   VERSION            RO     release      15:8 major, 7:0 minor release
+0x05C   KEY_STATUS         RO     0            1:0 bank in use (bit 0 A, bit 1 B),
+                                               4+f family of filter f (1 for B),
+                                               16+f filter f holds bits
+0x060   HOLD_WINDOW        RW     0xFFFF       30:0 largest distance ahead that is
+                                               held, in bytes (bit 31 reads 0)
+0x064   HOLD_LIMIT         RW     4096         31:0 cycles a hole entry may hold
+                                               segments before it is flushed
+0x068   REASSEMBLY_STATUS  RO     0            15:0 lines in use, 24:16
+                                               descriptors in use, 31:25 hole
+                                               entries in use
+0x100   counters           RO     0            Counter n at 0x100 + 8n (low word)
+                                               and 0x104 + 8n (high word)
+0x200   KEY_A              WO     0            Bank A, distance d at 0x200 + 8d
+                                               (low word) and 0x204 + 8d (high)
+0x280   KEY_B              WO     0            Bank B, distance d at 0x280 + 8d
+                                               (low word) and 0x284 + 8d (high)
+======= ================== ====== ============ ========================================
 
-VERSION reads 0x0101 in release 1.1. STATUS shows the engine waiting while a
+VERSION reads 0x0102 in release 1.2. A write to CTRL takes effect in the
+cycle after it is accepted, and clearing REASSEMBLY flushes every hole
+entry. Lines in use count the lines of held segments and those charged to
+a segment being received. STATUS shows the engine waiting while a
 SWAP waits for its map change and drain, and running while any other
 descriptor executes, a REBUILD waiting for the spare's clear included. FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
 low word first: reading CUR_GEN_LO or OLDEST_GEN_LO holds the high word for
@@ -696,6 +895,14 @@ n    Counter                Counts
 18   DESCRIPTORS_FAILED     Descriptor failures
 19   INPUT_STALLS           Cycles with ``s_axis_tvalid`` high and
                             ``s_axis_tready`` low
+20   HELD_SEGMENTS          Segments held in the reassembly buffer
+21   RELEASED_SEGMENTS      Segments that left the buffer in a release
+                            after a filled hole, counted at scanner entry
+22   FLUSHED_SEGMENTS       Segments that left the buffer in a flush
+                            (joiners included), counted at scanner entry
+23   REFUSED_HOLDS          Segments ahead within the window that were
+                            not held, and segments that started a flush of
+                            their flow by refusal
 ==== ====================== ===================================================
 
 Interrupts
@@ -718,8 +925,9 @@ Reset and Initialization
 ========================
 
 ``rst_n`` asserts asynchronously and releases synchronously inside the block.
-A reset discards every packet, candidate, fetch and descriptor in flight and
-returns every register to its reset value. Both key banks return to the zero
+A reset discards every packet, candidate, fetch and descriptor in flight,
+every segment held for reassembly, and returns every register to its reset
+value. Both key banks return to the zero
 key, every filter to family A with no bits, and every extension row to not in
 use. While ``rst_n`` is low no port
 accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready``,
@@ -784,6 +992,23 @@ in one cycle                        cycle of the write, whether the write is acc
                                     refused is free.
 Key write during the                Accepted, because every filter is empty. The key is
 initialization sweep                in force when the sweep ends.
+Hold decision and a timeout flush   The segment leaves in the flush, after the flow's
+of one flow                         other held segments. Whether it counts in
+                                    HELD_SEGMENTS as well as FLUSHED_SEGMENTS is free.
+CTRL write and segments in flight   A write to REASSEMBLY, HOLD_WINDOW or HOLD_LIMIT
+                                    applies to segments whose first beat is accepted
+                                    after it takes effect. A segment in flight at the
+                                    write that turns reassembly off is either scanned
+                                    as with reassembly off or held and flushed at
+                                    once, which differ only in the held flag and the
+                                    counters.
+Release and a CTRL write            A release in progress finishes. Turning
+                                    reassembly off flushes the other entries, and
+                                    each flow keeps its order.
+SWAP or commit and a release        A released segment takes the map and CUR_GEN when
+                                    its first beat enters the scanner. The SWAP
+                                    completes after the released packet in progress,
+                                    as after any packet in progress.
 Two matches at one end offset       Their order in the report is free.
 Two nested classes at one position  Each compares only records of its own class.
 =================================== ========================================================
@@ -816,6 +1041,8 @@ The input withholds ``s_axis_tready`` for one cycle per report header beat
 plus one when it accepts a packet's last beat, and one more cycle for every
 further report beat sent, so the output keeps up with the input and drains a
 backlog.
+Released segments are withheld in the same way. For a released segment the
+latency runs from the cycle its last beat enters the scanner.
 
 Every candidate takes a reorder entry when it is raised, and so does the end
 of a packet whose last beat raises none. Entries are released in the order

@@ -25,6 +25,9 @@ package dmsn_pkg;
     int unsigned largest_packet;
     int unsigned fills;
     int unsigned collector_depth;
+    int unsigned held_lines;
+    int unsigned held_descriptors;
+    int unsigned hole_entries;
   } build_t;
 
   localparam build_t BUILD_LARGE = '{
@@ -43,7 +46,10 @@ package dmsn_pkg;
       tags            : 512,
       largest_packet  : 9216,
       fills           : 32,
-      collector_depth : 64
+      collector_depth : 64,
+      held_lines      : 2048,
+      held_descriptors: 256,
+      hole_entries    : 64
   };
 
   localparam build_t BUILD_SMALL = '{
@@ -62,7 +68,10 @@ package dmsn_pkg;
       tags            : 128,
       largest_packet  : 9216,
       fills           : 16,
-      collector_depth : 32
+      collector_depth : 32,
+      held_lines      : 1024,
+      held_descriptors: 64,
+      hole_entries    : 16
   };
 
   localparam build_t BUILD_LAYOUT = '{
@@ -81,7 +90,10 @@ package dmsn_pkg;
       tags            : 16,
       largest_packet  : 1024,
       fills           : 4,
-      collector_depth : 16
+      collector_depth : 16,
+      held_lines      : 64,
+      held_descriptors: 8,
+      hole_entries    : 4
   };
 
 `ifdef DMSN_BUILD_SMALL
@@ -133,6 +145,12 @@ package dmsn_pkg;
   localparam int FILLS = BUILD.fills;
   localparam int FILL_BITS = $clog2(FILLS);
   localparam int COLLECTOR_DEPTH = BUILD.collector_depth;
+  localparam int HELD_LINES = BUILD.held_lines;
+  localparam int HELD_LINE_BITS = $clog2(HELD_LINES);
+  localparam int HELD_DESCRIPTORS = BUILD.held_descriptors;
+  localparam int DESCRIPTOR_BITS = $clog2(HELD_DESCRIPTORS);
+  localparam int HOLE_ENTRIES = BUILD.hole_entries;
+  localparam int HOLE_BITS = $clog2(HOLE_ENTRIES);
 
   // Fixed field widths
   localparam int GEN_BITS = 64;
@@ -178,7 +196,7 @@ package dmsn_pkg;
 
   // Release read from VERSION
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd1;
+  localparam logic [7:0] RELEASE_MINOR = 8'd2;
 
   // AXI
   localparam int AXI_ADDR_BITS = 64;
@@ -199,6 +217,19 @@ package dmsn_pkg;
   // Elaboration checks
   localparam int HISTORY_NEEDED = 1 + (LARGEST_PACKET + LINE_BYTES - 1) / LINE_BYTES;
   localparam int HISTORY_MARGIN = HISTORY_LINES / 4;
+
+  // Reassembly admission. The hold decision is taken three cycles after
+  // acceptance and the release decision four cycles after a last beat, and
+  // the input withholds at least two cycles after every last beat, so at
+  // most one segment is accepted and undecided when a release becomes
+  // pending. A hold therefore keeps room for itself and for one joiner.
+  localparam int LARGEST_LINES = LARGEST_PACKET / LINE_BYTES;
+  localparam int RESERVE_LINES = LARGEST_LINES;
+  localparam int RESERVE_DESCRIPTORS = 1;
+  localparam int HOLD_ADMIT_LINES = LARGEST_LINES + RESERVE_LINES;
+  localparam int HOLD_ADMIT_DESCRIPTORS = 1 + RESERVE_DESCRIPTORS;
+  localparam int HOLD_DECISION_STAGE = 3;
+  localparam int RELEASE_DECISION_STAGE = 4;
 
   // ==========================================================================
   // Scalar types
@@ -228,6 +259,10 @@ package dmsn_pkg;
   typedef byte_t [LINE_BYTES-1:0] line_data_t;
   typedef byte_t [BEAT_BYTES-1:0] beat_data_t;
   typedef byte_t [WINDOW_BYTES-1:0] window_bytes_t;
+  typedef logic [SEQ_BITS-1:0] seq_t;
+  typedef logic [HELD_LINE_BITS-1:0] held_line_t;
+  typedef logic [DESCRIPTOR_BITS-1:0] held_descriptor_t;
+  typedef logic [HOLE_BITS-1:0] hole_t;
 
   // Class lengths in index order
   function automatic int class_length(input int index);
@@ -266,6 +301,63 @@ package dmsn_pkg;
 
   localparam int TUSER_IN_BITS = $bits(tuser_in_t);
   localparam int TUSER_OUT_BITS = $bits(tuser_out_t);
+
+  // ==========================================================================
+  // Reassembly: ingress and the held-segment buffer
+  // ==========================================================================
+
+  // Hole entry as ingress sees it at its decision stage
+  typedef struct packed {
+    logic releasing;
+    seq_t start;
+    seq_t tcp_end;
+  } hole_view_t;
+
+  // Requests at ingress stage 3 (first beat) and stage 4 (last beat)
+  typedef enum logic [1:0] {
+    HOLE_HOLD        = 2'd0,
+    HOLE_JOIN        = 2'd1,
+    HOLE_REFUSE_JOIN = 2'd2
+  } hold_op_e;
+
+  typedef struct packed {
+    hold_op_e  op;
+    logic      found;
+    hole_t     entry;
+    tuser_in_t user;
+  } hold_request_t;
+
+  typedef struct packed {
+    logic  fill;
+    hole_t entry;
+  } release_request_t;
+
+  // Beat of a diverted segment. Length, cut and TCP end are valid on the
+  // last beat only.
+  typedef struct packed {
+    logic                       last;
+    beat_data_t                 data;
+    logic [BEAT_COUNT_BITS-1:0] count;
+    length_t                    length;
+    logic                       cut;
+    seq_t                       tcp_end;
+  } held_beat_t;
+
+  // Beat of a released segment offered to the ingress arbiter
+  typedef struct packed {
+    beat_data_t            data;
+    logic [BEAT_BYTES-1:0] keep;
+    logic                  last;
+    logic                  cut;
+    logic                  fill;
+    tuser_in_t             user;
+  } release_beat_t;
+
+  typedef struct packed {
+    logic [HELD_LINE_BITS:0]  lines;
+    logic [DESCRIPTOR_BITS:0] descriptors;
+    logic [HOLE_BITS:0]       entries;
+  } reassembly_status_t;
 
   // ==========================================================================
   // Front end: ingress, window, hash, Bloom array, collector
@@ -395,6 +487,7 @@ package dmsn_pkg;
     carry_t      carried;
     logic        first_match_mode;
     logic        gap;
+    logic        held;
     line_t       first_line;
     tuser_in_t   user;
   } packet_info_t;
@@ -489,6 +582,9 @@ package dmsn_pkg;
     logic [15:0]               ring_producer;
     logic [7:0]                chain_limit;
     gen_t                      drain_gen;
+    logic                      reassembly_enable;
+    seq_t                      hold_window;
+    logic [31:0]               hold_limit;
   } config_t;
 
   typedef struct packed {
@@ -521,6 +617,10 @@ package dmsn_pkg;
     COUNT_DESCRIPTORS_DONE,
     COUNT_DESCRIPTORS_FAILED,
     COUNT_INPUT_STALLS,
+    COUNT_HELD,
+    COUNT_RELEASED,
+    COUNT_FLUSHED,
+    COUNT_REFUSED,
     COUNTERS
   } counter_e;
 
