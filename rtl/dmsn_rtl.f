@@ -2,6 +2,7 @@ dmsn_pkg.sv
 dmsn_hash_pkg.sv
 -F common/dmsn_common.f
 -F front/dmsn_ingress.f
+-F front/dmsn_reassembly.f
 -F front/dmsn_window.f
 -F front/dmsn_hash.f
 -F front/dmsn_bloom.f

@@ -1,6 +1,7 @@
 dmsn_handshake_checker.sv
 dmsn_fifo_checker.sv
 dmsn_ingress_checker.sv
+dmsn_reassembly_checker.sv
 dmsn_window_checker.sv
 dmsn_hash_checker.sv
 dmsn_bloom_checker.sv

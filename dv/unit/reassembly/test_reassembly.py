@@ -1,0 +1,296 @@
+# ============================================================================
+# test_reassembly.py : reassembly buffer against the Python model
+# ============================================================================
+
+import cocotb
+
+from dmsn_tb import watchdog
+from reassembly_env import ReassemblyEnv
+from reassembly_model import SEQ_MASK, Segment, build_of
+
+
+def text(random, length):
+    return bytes(random.choice(b"abcdefghijKLMNOPQRST0123456789") for _ in range(length))
+
+
+def run_of(random, flow, seq, lengths):
+    """Contiguous segments of one flow from seq."""
+    segments = []
+    for length in lengths:
+        segments.append(Segment(flow, seq, text(random, length)))
+        seq = (seq + length) & SEQ_MASK
+    return segments
+
+
+async def started(dut, budget, **options):
+    env = ReassemblyEnv(dut, **options)
+    cocotb.start_soon(watchdog(dut.clk, budget))
+    await env.start()
+    return env
+
+
+def released_order(env):
+    return [(segment.flow, segment.seq, fill) for segment, fill in env.released]
+
+
+# ============================================================================
+# Directed sequences
+# ============================================================================
+
+@cocotb.test()
+async def hold_append_fill(dut):
+    """A hole filled in two pieces releases the held segments in order as a fill."""
+    env = await started(dut, 20000)
+    random = env.random
+    size = env.build.beat_bytes
+    first, late_a, late_b, held, appended, tail = run_of(
+        random, 5, 1000, (100, 30, 2 * size, 70, 3 * 64 + 5, size))
+    for segment in (first, held, appended, late_a):
+        env.send(segment)
+    await env.wait_idle()
+    assert env.model.entries and not env.released, "partial fill released the hole"
+    env.send(late_b)
+    env.send(tail)
+    await env.drain()
+    assert env.counts["hold"] == 1 and env.counts["append"] == 1
+    expected = [(5, held.seq, True), (5, appended.seq, True)]
+    # With the shortest withhold the tail is accepted before the fill decision
+    if env.build.withhold <= 3:
+        expected.append((5, tail.seq, True))
+    assert released_order(env) == expected
+
+
+@cocotb.test()
+async def flush_when_passed(dut):
+    """An overlapping segment that passes the hole start flushes the held segments."""
+    env = await started(dut, 20000)
+    random = env.random
+    base, held = run_of(random, 9, 0xFFFFFF00, (0x80, 0x40))
+    held = Segment(9, (held.seq + 0x20) & SEQ_MASK, text(random, 50))
+    overlap = Segment(9, base.tcp_end, text(random, 0x60))
+    env.send(base)
+    env.send(held)
+    env.send(overlap)
+    await env.drain()
+    assert released_order(env) == [(9, held.seq, False)]
+    assert env.counts["flush_release"] == 1
+
+
+@cocotb.test()
+async def refuse_join_and_join(dut):
+    """A second hole joins a flush of its flow; a segment in flight joins a release."""
+    env = await started(dut, 30000)
+    random = env.random
+    base, late, held = run_of(random, 3, 500, (40, 40, 40))
+    second_hole = Segment(3, held.tcp_end + 10, text(random, 20))
+    env.send(base)
+    env.send(held)
+    env.send(second_hole)
+    await env.drain()
+    assert env.counts["refuse_join"] == 1
+    assert released_order(env) == [(3, held.seq, False), (3, second_hole.seq, False)]
+
+    # The fill decision is taken four stages after the last beat, so the next
+    # segment of the flow can already be in flight and must join the release
+    base, late, held, after = run_of(random, 4, 7000, (16, 8, 24, 8))
+    env.send(base)
+    env.send(held)
+    env.send(late)
+    env.send(after)
+    await env.drain()
+    if env.build.withhold <= 3:
+        assert env.counts["join"] >= 1, "no segment joined a release"
+    assert (4, after.seq, True) in released_order(env) or env.build.withhold > 3
+
+
+@cocotb.test()
+async def timeout_flush(dut):
+    """An entry older than HOLD_LIMIT is flushed by the age scan."""
+    env = await started(dut, 20000, hold_limit=300)
+    random = env.random
+    base, lost, held, more = run_of(random, 7, 123456, (30, 30, 30, 30))
+    env.send(base)
+    env.send(held)
+    env.send(more)
+    await env.drain()
+    assert env.counts["timeout"] == 1
+    assert released_order(env) == [(7, held.seq, False), (7, more.seq, False)]
+    # The flow continues in step after the flush
+    env.send(Segment(7, more.tcp_end, text(random, 30)))
+    await env.drain()
+    assert env.contexts[7] == (more.tcp_end + 30) & SEQ_MASK
+
+
+@cocotb.test()
+async def disable_flushes_all(dut):
+    """Turning reassembly off flushes every entry, including one made in that cycle."""
+    env = await started(dut, 30000)
+    random = env.random
+    flows = range(1, 1 + min(3, env.build.hole_entries))
+    for flow in flows:
+        base, lost, held = run_of(random, flow, flow * 1000, (20, 20, 20))
+        env.send(base)
+        env.send(held)
+    await env.wait_idle()
+    assert len(env.model.entries) == len(flows)
+    env.enable = 0
+    await env.drain()
+    assert env.counts["flush_all"] == len(flows)
+    env.enable = 1
+
+    # Turn it off in the cycle the next hold is applied
+    base, lost, held = run_of(random, 2, 90000, (20, 20, 20))
+    env.send(base)
+    env.disable_on_hold = True
+    env.send(held)
+    await env.drain()
+    assert env.counts["flush_all"] == len(flows) + 1
+    env.enable = 1
+
+
+@cocotb.test()
+async def reset_with_segments_held(dut):
+    """A reset discards every held segment, and the buffer works afterwards."""
+    env = await started(dut, 30000)
+    random = env.random
+    for flow in range(min(3, env.build.hole_entries)):
+        base, lost, held, more = run_of(random, flow + 5, 40 * flow, (10, 10, 70, 9))
+        for segment in (base, held, more):
+            env.send(segment)
+    await env.wait_idle()
+    assert env.model.entries
+    await env.reset()
+    await env.wait_cycles(4)
+    assert int(dut.reassembly_regs_status.value) == 0
+    assert int(dut.reassembly_ingress_release_pending.value) == 0
+    base, late, held = run_of(random, 5, 5000, (10, 10, 10))
+    for segment in (base, held, late):
+        env.send(segment)
+    await env.drain()
+    assert released_order(env) == [(5, held.seq, True)]
+
+
+# ============================================================================
+# Exhaustion
+# ============================================================================
+
+@cocotb.test()
+async def hole_entries_exhausted(dut):
+    """With every entry in use a new hole is refused and scanned."""
+    env = await started(dut, 60000)
+    random = env.random
+    entries = env.build.hole_entries
+    lates = []
+    for flow in range(entries + 1):
+        base, late, held = run_of(random, flow, 100 * flow, (12, 12, 12))
+        env.send(base)
+        env.send(held)
+        lates.append(late)
+    await env.wait_idle()
+    assert len(env.model.entries) == entries
+    assert int(dut.reassembly_ingress_room_new.value) == 0
+    assert env.counts["refused"] == 1
+    for late in lates:
+        env.send(late)
+    await env.drain()
+    assert env.counts["fill_release"] == entries
+
+
+@cocotb.test()
+async def lines_exhausted(dut):
+    """Largest packets fill the lines to the admission limit; a refuse-join still fits."""
+    build = build_of(dut)
+    env = await started(dut, 24 * build.held_lines * 64 // build.beat_bytes, window=1 << 24)
+    random = env.random
+    largest = build.largest_packet
+    holds = (build.held_lines - build.admit_lines) // build.largest_lines + 1
+    base, late = run_of(random, 11, 0, (64, 64))
+    env.send(base)
+    seq = late.tcp_end
+    for _ in range(holds):
+        env.send(Segment(11, seq, text(random, largest)))
+        seq = (seq + largest) & SEQ_MASK
+    # One over the largest packet is cut and keeps its full TCP end
+    env.send(Segment(11, seq, text(random, largest + 3)))
+    await env.drain()
+    assert env.counts["hold"] + env.counts["append"] == holds
+    assert env.counts["refuse_join"] == 1
+    assert env.counts["flush_release"] == holds + 1
+    assert env.released[-1][0].cut(build)
+
+
+@cocotb.test()
+async def descriptors_exhausted(dut):
+    """Short appended segments use up the descriptors; the next one joins a flush."""
+    env = await started(dut, 60000)
+    random = env.random
+    build = env.build
+    count = build.held_descriptors - 1
+    base, late, *held = run_of(random, 6, 0x7FFFFFF0, [5] * (count + 3))
+    env.send(base)
+    for segment in held:
+        env.send(segment)
+    await env.drain()
+    assert env.counts["hold"] + env.counts["append"] == count
+    assert env.counts["refuse_join"] == 1
+    assert env.counts["flush_release"] == count + 1
+
+
+# ============================================================================
+# Random traffic
+# ============================================================================
+
+def reordered_traffic(env, flows, segments, duplicate_rate=0.05, keepalive_rate=0.05):
+    """Per-flow streams with neighbours swapped, duplicates and keepalives."""
+    random = env.random
+    size = env.build.beat_bytes
+    streams = {}
+    for flow in flows:
+        seq = random.getrandbits(32)
+        lengths = [random.choice((1, size - 1, size, 2 * size + 3, 64, 65, 150, 300))
+                   for _ in range(segments)]
+        run = run_of(random, flow, seq, lengths)
+        for index in range(1, len(run) - 1):
+            if random.random() < 0.3:
+                run[index], run[index + 1] = run[index + 1], run[index]
+        extra = []
+        for segment in run:
+            extra.append(segment)
+            if random.random() < duplicate_rate:
+                extra.append(Segment(flow, segment.seq, segment.payload))
+            if random.random() < keepalive_rate:
+                extra.append(Segment(flow, (segment.seq - 1) & SEQ_MASK, b""))
+            if random.random() < 0.05:
+                extra[-1].empty_last = True
+        streams[flow] = extra
+    order = []
+    while any(streams.values()):
+        flow = random.choice([flow for flow, run in streams.items() if run])
+        order.append(streams[flow].pop(0))
+    return order
+
+
+@cocotb.test()
+async def random_with_backpressure(dut):
+    """Reordered flows with the release stream held back at random."""
+    env = await started(dut, 200000, ready_rate=0.6)
+    flows = range(min(6, env.build.flows))
+    for segment in reordered_traffic(env, flows, 40):
+        env.send(segment, gap=env.random.choice((0, 0, 0, 2, 7)))
+    await env.drain()
+    dut._log.info("counts %s", dict(env.counts))
+    assert env.counts["hold"] > 0 and env.counts["fill_release"] > 0
+    assert not env.model.entries
+
+
+@cocotb.test()
+async def random_short_limit(dut):
+    """Reordered flows with timeouts and a short window mixed in."""
+    env = await started(dut, 200000, ready_rate=0.8, hold_limit=400, window=200)
+    flows = range(min(10, env.build.flows))
+    for segment in reordered_traffic(env, flows, 25, duplicate_rate=0.1):
+        env.send(segment, gap=env.random.choice((0, 0, 30, 150)))
+    await env.drain()
+    dut._log.info("counts %s", dict(env.counts))
+    assert env.counts["hold"] > 0
+    assert not env.model.entries
