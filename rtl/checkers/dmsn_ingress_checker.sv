@@ -1,5 +1,5 @@
 // ============================================================================
-// dmsn_ingress_checker.sv : ingress and flow context assertions
+// dmsn_ingress_checker.sv : ingress, flow context and hold assertions
 // ============================================================================
 
 module dmsn_ingress_checker
@@ -14,11 +14,18 @@ module dmsn_ingress_checker
     input logic                                           s_axis_tvalid,
     input logic                                           s_axis_tready,
     input logic                                           init_done,
+    input logic                                           regs_ingress_scan_enable,
+    input logic                                           regs_ingress_reassembly_enable,
+    input seq_t                                           regs_ingress_hold_window,
+    input logic                                           ready_q,
     input logic                                           in_packet_q,
+    input logic                                           packet_released_q,
     input logic           [                  LINE_BITS:0] free_lines_q,
     input logic           [$clog2(COLLECTOR_DEPTH+1)-1:0] credits_q,
     input logic           [                   TAG_BITS:0] free_tags_q,
     input logic           [                          7:0] debt_q,
+    input tag_t                                           next_tag_q,
+    input line_t                                          next_line_q,
     input logic                                           ingress_window_valid,
     input logic                                           ingress_window_last,
     input logic           [          BEAT_COUNT_BITS-1:0] ingress_window_count,
@@ -27,16 +34,66 @@ module dmsn_ingress_checker
     input line_t                                          ingress_history_tail_line,
     input logic                                           ingress_history_write_valid,
     input line_t                                          ingress_history_write_line,
+    input logic           [          BEAT_INDEX_BITS-1:0] ingress_history_write_beat,
     input logic                                           ingress_history_start_valid,
+    input tag_t                                           ingress_history_start_tag,
     input logic                                           ingress_history_end_valid,
     input logic                                           context_open_s2,
     input logic                                           context_commit_s3,
     input logic                                           context_commit_s4,
     input logic                                           release_ingress_lines_free_valid,
     input logic           [                  LINE_BITS:0] release_ingress_lines_free_count,
+    input logic                                           release_ingress_tag_free,
+    input logic           [                          1:0] collector_ingress_credit,
     input logic                                           ingress_window_first,
     input carry_t                                         ingress_window_carried,
-    input counter_steps_t                                 ingress_counts
+    input counter_steps_t                                 ingress_counts,
+
+    // Pipeline state
+    input logic            valid_s1,
+    input logic            valid_s2,
+    input logic            valid_s3,
+    input logic            valid_s4,
+    input logic            first_s1,
+    input logic            first_s2,
+    input logic            first_s3,
+    input logic            released_s1,
+    input logic            released_s3,
+    input logic      [1:0] lines_used_s1,
+    input logic      [1:0] lines_used_s2,
+    input logic      [1:0] lines_used_s3,
+    input logic            divert_s3,
+    input logic            divert_s4,
+    input seq_t            seq_s3,
+    input tuser_in_t       user_s4,
+
+    // Hold decision
+    input logic          lookup_s3,
+    input logic          zero_s3,
+    input logic          ahead_s3,
+    input logic          reassembly_ingress_found,
+    input hole_view_t    reassembly_ingress_hole,
+    input logic          reassembly_ingress_room_new,
+    input logic          reassembly_ingress_room_append,
+    input logic          ingress_reassembly_hold_valid,
+    input hold_request_t ingress_reassembly_hold,
+    input logic          ingress_reassembly_write_valid,
+
+    // Release
+    input logic             release_pending,
+    input logic             reassembly_ingress_release_valid,
+    input logic             ingress_reassembly_release_ready,
+    input logic             ingress_reassembly_release_valid,
+    input release_request_t ingress_reassembly_release,
+
+    // Flow context writes and rows
+    input logic                         context_sweeping,
+    input logic                         context_write_enable,
+    input logic [        FLOW_BITS-1:0] context_write_address,
+    input logic [SEQ_BITS+CARRY_BITS:0] context_write_data,
+    input logic                         context_behind_packet,
+    input logic                         context_behind_unchanged,
+    input logic                         context_zero_unchanged
 );
 
   localparam int PIPELINE_LATENCY = 4;
@@ -52,10 +109,16 @@ module dmsn_ingress_checker
   localparam line_count_t ALL_LINES = line_count_t'(HISTORY_LINES);
   localparam line_count_t FIRST_BEAT_LINES = line_count_t'(2);
   localparam pos_t LARGEST_OFFSET = pos_t'(LARGEST_PACKET);
+  localparam seq_t HALF_SEQ = seq_t'(1) << (SEQ_BITS - 1);
+  localparam seq_t LARGEST_WINDOW = HALF_SEQ - seq_t'(LARGEST_PACKET) - seq_t'(1);
 
+  logic accept_port;
+  logic accept_release;
   logic accept;
 
-  assign accept = s_axis_tvalid && s_axis_tready;
+  assign accept_port = s_axis_tvalid && s_axis_tready;
+  assign accept_release = reassembly_ingress_release_valid && ingress_reassembly_release_ready;
+  assign accept = accept_port || accept_release;
 
   // ==========================================================================
   // Input handshake
@@ -76,6 +139,9 @@ module dmsn_ingress_checker
 
   ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> init_done);
+
+  one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_port && accept_release));
 
   // ==========================================================================
   // Credits, lines, tags and rate match
@@ -105,12 +171,65 @@ module dmsn_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> (debt_q == '0));
 
   // ==========================================================================
+  // Reservations: every reserve at acceptance ends exactly once at stage 3
+  // ==========================================================================
+
+  // What stage 3 assigned and the release has not yet freed
+  line_count_t lines_assigned_q;
+  tag_count_t  tags_assigned_q;
+  credit_t     credits_out_q;
+  logic        assigned_s3;
+  line_count_t lines_in_flight;
+  line_count_t lines_freed;
+  tag_count_t  tags_in_flight;
+  credit_t     credits_in_flight;
+
+  assign assigned_s3 = valid_s3 && !divert_s3;
+  assign lines_in_flight = (valid_s1 ? line_count_t'(lines_used_s1) : '0)
+                         + (valid_s2 ? line_count_t'(lines_used_s2) : '0)
+                         + (valid_s3 ? line_count_t'(lines_used_s3) : '0);
+  assign tags_in_flight = tag_count_t'(valid_s1 && first_s1) + tag_count_t'(valid_s2 && first_s2)
+                        + tag_count_t'(valid_s3 && first_s3);
+  assign lines_freed = release_ingress_lines_free_valid ? release_ingress_lines_free_count : '0;
+  assign credits_in_flight = credit_t'(valid_s1) + credit_t'(valid_s2) + credit_t'(valid_s3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lines_assigned_q <= '0;
+      tags_assigned_q  <= '0;
+      credits_out_q    <= '0;
+    end else begin
+      lines_assigned_q <= lines_assigned_q
+                        + (assigned_s3 ? line_count_t'(lines_used_s3) : '0)
+                        - lines_freed;
+      tags_assigned_q <= tags_assigned_q + tag_count_t'(assigned_s3 && first_s3)
+                       - tag_count_t'(release_ingress_tag_free);
+      credits_out_q <= credits_out_q + credit_t'(assigned_s3) - credit_t'(collector_ingress_credit);
+    end
+  end
+
+  lines_refunded_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_lines_q + lines_in_flight + lines_assigned_q == ALL_LINES);
+
+  tags_refunded_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_tags_q + tags_in_flight + tags_assigned_q == ALL_TAGS);
+
+  credits_refunded_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    credits_q + credits_in_flight + credits_out_q == FULL_CREDITS);
+
+  // ==========================================================================
   // Front pipeline
   // ==========================================================================
 
-  every_beat_goes_down :
+  every_beat_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##PIPELINE_LATENCY valid_s4);
+
+  diverted_beats_not_scanned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> ##PIPELINE_LATENCY ingress_window_valid);
+    ingress_window_valid == (valid_s4 && !divert_s4));
 
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +288,51 @@ module dmsn_ingress_checker
     ingress_history_end_valid == (ingress_window_valid && ingress_window_last));
 
   // ==========================================================================
+  // Tags and lines: none for a diverted beat, no gap after one
+  // ==========================================================================
+
+  no_tag_for_diverted :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s3 && divert_s3 |=> $stable(
+      next_tag_q
+  ) && $stable(
+      next_line_q
+  ));
+
+  // Scanned packets take consecutive tags, and lines in order with none skipped
+  tag_t  expected_tag_q;
+  line_t expected_line_q;
+  line_t line_after_tail;
+  logic  opens_payload_line;
+
+  assign line_after_tail = ingress_history_tail_valid ? ingress_history_tail_line + 1'b1
+                                                      : expected_line_q;
+  assign opens_payload_line = ingress_history_write_valid && (ingress_history_write_beat == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_tag_q  <= '0;
+      expected_line_q <= '0;
+    end else begin
+      if (ingress_history_start_valid) begin
+        expected_tag_q <= ingress_history_start_tag + 1'b1;
+      end
+      expected_line_q <= opens_payload_line ? line_after_tail + 1'b1 : line_after_tail;
+    end
+  end
+
+  tags_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_history_start_valid |-> ingress_history_start_tag == expected_tag_q);
+
+  tail_lines_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_history_tail_valid |-> ingress_history_tail_line == expected_line_q);
+
+  payload_lines_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    opens_payload_line |-> ingress_history_write_line == line_after_tail);
+
+  // ==========================================================================
   // Flow context forwarding distance
   // ==========================================================================
 
@@ -182,6 +346,131 @@ module dmsn_ingress_checker
     context_open_s2 && (HEADER_BEATS > 1) |-> !context_commit_s4);
 
   // ==========================================================================
+  // Expected sequence moves forward with reassembly on
+  // ==========================================================================
+
+  // A copy of the valid bits and expected sequences written to the context
+  logic [FLOWS-1:0] shadow_valid;
+  seq_t             shadow_expected [FLOWS];
+  logic             packet_enable_q;
+  seq_t             packet_window_q;
+  logic             write_valid;
+  seq_t             write_expected;
+  seq_t             old_expected;
+  seq_t             ahead_distance;
+  seq_t             behind_distance;
+  logic             in_window;
+
+  assign write_valid = context_write_data[SEQ_BITS+CARRY_BITS];
+  assign write_expected = context_write_data[SEQ_BITS+CARRY_BITS-1:CARRY_BITS];
+  assign old_expected = shadow_expected[context_write_address];
+  assign ahead_distance = user_s4.seq - old_expected;
+  assign behind_distance = old_expected - user_s4.seq;
+  assign in_window = (ahead_distance <= packet_window_q) || (behind_distance <= packet_window_q);
+
+  always_ff @(posedge clk) begin
+    if (context_write_enable) begin
+      shadow_valid[context_write_address]    <= write_valid;
+      shadow_expected[context_write_address] <= write_expected;
+    end
+    if (valid_s3 && first_s3) begin
+      packet_enable_q <= regs_ingress_reassembly_enable;
+      packet_window_q <= regs_ingress_hold_window;
+    end
+  end
+
+  // The commit is written while the packet's last beat is at stage 4. Only
+  // a segment farther than HOLD_WINDOW from a valid context may move it
+  // backward; the window bound keeps window plus packet below 2^31.
+  expected_never_backward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    context_write_enable && !context_sweeping && packet_enable_q
+    && shadow_valid[context_write_address] && write_valid && in_window
+    && (packet_window_q <= LARGEST_WINDOW)
+    |-> (write_expected - old_expected) < HALF_SEQ);
+
+  diverted_context_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    context_write_enable && !context_sweeping |-> valid_s4 && !divert_s4);
+
+  // ==========================================================================
+  // Arrival order within a flow
+  // ==========================================================================
+
+  logic found;
+
+  assign found = lookup_s3 && reassembly_ingress_found;
+
+  releasing_flow_joins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s3 && found && reassembly_ingress_hole.releasing && !zero_s3
+    |-> divert_s3 && ingress_reassembly_hold_valid
+        && (ingress_reassembly_hold.op == HOLE_JOIN));
+
+  zero_bytes_never_diverted :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s3 && zero_s3 |-> !divert_s3);
+
+  released_never_diverted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s3 && released_s3 |-> !divert_s3 && !ingress_reassembly_hold_valid
+                                && !ingress_reassembly_write_valid);
+
+  hold_only_at_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_hold_valid |-> valid_s3 && first_s3 && lookup_s3);
+
+  writes_only_diverted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_write_valid == (valid_s3 && divert_s3));
+
+  // From the cycle after a release request until its beats start or the
+  // pending input drops, no port first beat is accepted, so none reaches
+  // stage 1 two cycles after the request. One accepted in the cycle of the
+  // request was accepted before the decision and joins or is scanned ahead.
+  logic release_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_wait_q <= 1'b0;
+    end else if (ingress_reassembly_release_valid) begin
+      release_wait_q <= 1'b1;
+    end else if (accept_release || !release_pending) begin
+      release_wait_q <= 1'b0;
+    end
+  end
+
+  release_follows_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_wait_q |-> !(accept_port && !in_packet_q));
+
+  // ==========================================================================
+  // Input waits only while a release is pending
+  // ==========================================================================
+
+  logic base_ready;
+
+  assign base_ready = ready_q && init_done && (credits_q != '0) && (debt_q == '0)
+                    && regs_ingress_scan_enable && (free_lines_q >= FIRST_BEAT_LINES)
+                    && (free_tags_q != '0);
+
+  input_waits_only_for_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !in_packet_q && base_ready && !release_pending && !reassembly_ingress_release_valid
+    |-> s_axis_tready);
+
+  input_held_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !in_packet_q && release_pending |-> !s_axis_tready);
+
+  input_held_in_released_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_packet_q && packet_released_q |-> !s_axis_tready);
+
+  released_beats_only_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_release_ready |-> !in_packet_q || packet_released_q);
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -191,7 +480,7 @@ module dmsn_ingress_checker
   assign user = tuser_in_t'(s_axis_tuser);
 
   always_ff @(posedge clk) begin
-    if (accept && !in_packet_q) begin
+    if (accept_port && !in_packet_q) begin
       first_user_q <= user;
     end
   end
@@ -213,29 +502,30 @@ module dmsn_ingress_checker
 
   empty_packet :
   cover property (@(posedge clk) disable iff (!rst_n)
-    accept && !in_packet_q && s_axis_tlast && !s_axis_tkeep[0]);
+    accept_port && !in_packet_q && s_axis_tlast && !s_axis_tkeep[0]);
 
   // Beat faults
   fault_keep_before_last :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && !s_axis_tlast && !(&s_axis_tkeep));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept_port && !s_axis_tlast && !(&s_axis_tkeep));
 
   fault_keep_hole :
   cover property (@(posedge clk) disable iff (!rst_n)
-    accept && s_axis_tlast && (((s_axis_tkeep + 1'b1) & s_axis_tkeep) != '0));
+    accept_port && s_axis_tlast && (((s_axis_tkeep + 1'b1) & s_axis_tkeep) != '0));
 
   fault_sideband_changed :
   cover property (@(posedge clk) disable iff (!rst_n)
-    accept && in_packet_q && (user.group_mask != first_user_q.group_mask
-                              || user.stream != first_user_q.stream
-                              || user.seq != first_user_q.seq
-                              || user.flow != first_user_q.flow));
+    accept_port && in_packet_q && (user.group_mask != first_user_q.group_mask
+                                   || user.stream != first_user_q.stream
+                                   || user.seq != first_user_q.seq
+                                   || user.flow != first_user_q.flow));
 
   fault_eos :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && (user.eos != s_axis_tlast));
+  cover property (@(posedge clk) disable iff (!rst_n) accept_port && (user.eos != s_axis_tlast));
 
   fault_flow_range :
   cover property (@(posedge clk) disable iff (!rst_n)
-    accept && !in_packet_q && user.stream && (32'(user.flow) >= 32'(unsigned'(FLOWS))));
+    accept_port && !in_packet_q && user.stream && (32'(user.flow) >= 32'(unsigned'(FLOWS))));
 
   // Input held back
   collector_backpressure :
@@ -253,39 +543,148 @@ module dmsn_ingress_checker
   rate_match_hold :
   cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && (debt_q != '0));
 
+  // Decision rows
+  logic holding;
+  logic contiguous;
+  logic scanned_commit;
+
+  assign holding = found && !reassembly_ingress_hole.releasing;
+  assign contiguous = (seq_s3 == reassembly_ingress_hole.tcp_end);
+  assign scanned_commit = context_commit_s3 && !divert_s3;
+
+  cover_ingress_hold_new :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_HOLD)
+    && !ingress_reassembly_hold.found);
+
+  cover_ingress_hold_append :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_HOLD)
+    && ingress_reassembly_hold.found);
+
+  cover_ingress_join :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_JOIN));
+
+  cover_ingress_refuse_join :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_REFUSE_JOIN));
+
+  cover_ingress_refused_no_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    lookup_s3 && !found && ahead_s3 && !reassembly_ingress_room_new);
+
+  cover_ingress_refused_no_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    holding && ahead_s3 && contiguous && !reassembly_ingress_room_append);
+
+  cover_ingress_behind_unchanged :
+  cover property (@(posedge clk) disable iff (!rst_n) scanned_commit && context_behind_unchanged);
+
+  cover_ingress_behind_restart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    scanned_commit && context_behind_packet && !context_behind_unchanged);
+
+  cover_ingress_zero_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) scanned_commit && context_zero_unchanged);
+
+  cover_ingress_fill_request :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_release_valid && ingress_reassembly_release.fill);
+
+  cover_ingress_flush_request :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_release_valid && !ingress_reassembly_release.fill);
+
+  cover_ingress_released_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) accept_release && !in_packet_q);
+
+  cover_ingress_input_waiting_for_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && !in_packet_q && base_ready && release_pending);
+
 endmodule
 
 bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
-    .clk                             (clk),
-    .rst_n                           (rst_n),
-    .s_axis_tdata                    (s_axis_tdata),
-    .s_axis_tkeep                    (s_axis_tkeep),
-    .s_axis_tlast                    (s_axis_tlast),
-    .s_axis_tuser                    (s_axis_tuser),
-    .s_axis_tvalid                   (s_axis_tvalid),
-    .s_axis_tready                   (s_axis_tready),
-    .init_done                       (init_done),
-    .in_packet_q                     (in_packet_q),
-    .free_lines_q                    (free_lines_q),
-    .credits_q                       (credits_q),
-    .free_tags_q                     (free_tags_q),
-    .debt_q                          (debt_q),
-    .ingress_window_valid            (ingress_window_valid),
-    .ingress_window_last             (ingress_window_beat.meta.last),
-    .ingress_window_count            (ingress_window_beat.meta.count),
-    .ingress_window_offset           (ingress_window_beat.meta.offset),
-    .ingress_history_tail_valid      (ingress_history_tail_valid),
-    .ingress_history_tail_line       (ingress_history_tail_line),
-    .ingress_history_write_valid     (ingress_history_write_valid),
-    .ingress_history_write_line      (ingress_history_write.line),
-    .ingress_history_start_valid     (ingress_history_start_valid),
-    .ingress_history_end_valid       (ingress_history_end_valid),
-    .context_open_s2                 (u_flow_context.open_s2),
-    .context_commit_s3               (u_flow_context.commit_valid_s3),
-    .context_commit_s4               (u_flow_context.commit_valid_s4),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axis_tdata(s_axis_tdata),
+    .s_axis_tkeep(s_axis_tkeep),
+    .s_axis_tlast(s_axis_tlast),
+    .s_axis_tuser(s_axis_tuser),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .init_done(init_done),
+    .regs_ingress_scan_enable(regs_ingress_scan_enable),
+    .regs_ingress_reassembly_enable(regs_ingress_reassembly_enable),
+    .regs_ingress_hold_window(regs_ingress_hold_window),
+    .ready_q(ready_q),
+    .in_packet_q(in_packet_q),
+    .packet_released_q(packet_released_q),
+    .free_lines_q(free_lines_q),
+    .credits_q(credits_q),
+    .free_tags_q(free_tags_q),
+    .debt_q(debt_q),
+    .next_tag_q(next_tag_q),
+    .next_line_q(next_line_q),
+    .ingress_window_valid(ingress_window_valid),
+    .ingress_window_last(ingress_window_beat.meta.last),
+    .ingress_window_count(ingress_window_beat.meta.count),
+    .ingress_window_offset(ingress_window_beat.meta.offset),
+    .ingress_history_tail_valid(ingress_history_tail_valid),
+    .ingress_history_tail_line(ingress_history_tail_line),
+    .ingress_history_write_valid(ingress_history_write_valid),
+    .ingress_history_write_line(ingress_history_write.line),
+    .ingress_history_write_beat(ingress_history_write.beat),
+    .ingress_history_start_valid(ingress_history_start_valid),
+    .ingress_history_start_tag(ingress_history_start_tag),
+    .ingress_history_end_valid(ingress_history_end_valid),
+    .context_open_s2(u_flow_context.open_s2),
+    .context_commit_s3(u_flow_context.commit_valid_s3),
+    .context_commit_s4(u_flow_context.commit_valid_s4),
     .release_ingress_lines_free_valid(release_ingress_lines_free_valid),
     .release_ingress_lines_free_count(release_ingress_lines_free_count),
-    .ingress_window_first            (ingress_window_beat.meta.first),
-    .ingress_window_carried          (ingress_window_beat.meta.carried),
-    .ingress_counts                  (ingress_counts)
+    .release_ingress_tag_free(release_ingress_tag_free),
+    .collector_ingress_credit(collector_ingress_credit),
+    .ingress_window_first(ingress_window_beat.meta.first),
+    .ingress_window_carried(ingress_window_beat.meta.carried),
+    .ingress_counts(ingress_counts),
+    .valid_s1(valid_s1),
+    .valid_s2(valid_s2),
+    .valid_s3(valid_s3),
+    .valid_s4(valid_s4),
+    .first_s1(beat_s1.first),
+    .first_s2(beat_s2.first),
+    .first_s3(beat_s3.first),
+    .released_s1(beat_s1.released),
+    .released_s3(beat_s3.released),
+    .lines_used_s1(beat_s1.lines_used),
+    .lines_used_s2(beat_s2.lines_used),
+    .lines_used_s3(beat_s3.lines_used),
+    .divert_s3(divert_s3),
+    .divert_s4(divert_s4),
+    .seq_s3(beat_s3.user.seq),
+    .user_s4(beat_s4.user),
+    .lookup_s3(lookup_s3),
+    .zero_s3(zero_s3),
+    .ahead_s3(ahead_s3),
+    .reassembly_ingress_found(reassembly_ingress_found),
+    .reassembly_ingress_hole(reassembly_ingress_hole),
+    .reassembly_ingress_room_new(reassembly_ingress_room_new),
+    .reassembly_ingress_room_append(reassembly_ingress_room_append),
+    .ingress_reassembly_hold_valid(ingress_reassembly_hold_valid),
+    .ingress_reassembly_hold(ingress_reassembly_hold),
+    .ingress_reassembly_write_valid(ingress_reassembly_write_valid),
+    .release_pending(release_pending),
+    .reassembly_ingress_release_valid(reassembly_ingress_release_valid),
+    .ingress_reassembly_release_ready(ingress_reassembly_release_ready),
+    .ingress_reassembly_release_valid(ingress_reassembly_release_valid),
+    .ingress_reassembly_release(ingress_reassembly_release),
+    .context_sweeping(u_flow_context.sweeping),
+    .context_write_enable(u_flow_context.control_write_enable),
+    .context_write_address(u_flow_context.control_write_address),
+    .context_write_data(u_flow_context.control_write_data),
+    .context_behind_packet(u_flow_context.behind_packet),
+    .context_behind_unchanged(u_flow_context.behind_unchanged),
+    .context_zero_unchanged(u_flow_context.zero_unchanged)
 );

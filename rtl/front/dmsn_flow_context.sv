@@ -1,5 +1,5 @@
 // ============================================================================
-// dmsn_flow_context.sv : flow context lookup, forwarding and tail update
+// dmsn_flow_context.sv : flow context lookup, forwarding, class and tail update
 // ============================================================================
 
 module dmsn_flow_context
@@ -10,6 +10,10 @@ module dmsn_flow_context
 
     output logic context_ingress_init_done,
 
+    // Reassembly configuration
+    input logic ingress_context_reassembly_enable,
+    input seq_t ingress_context_hold_window,
+
     // Beat at ingress stage 1
     input logic                          ingress_context_valid_s1,
     input logic                          ingress_context_first_s1,
@@ -19,17 +23,27 @@ module dmsn_flow_context
     input logic    [      FLOW_BITS-1:0] ingress_context_flow_s1,
     input logic    [       SEQ_BITS-1:0] ingress_context_seq_s1,
     input length_t                       ingress_context_length_s1,
+    input seq_t                          ingress_context_tcp_length_s1,
     input logic                          ingress_context_cut_s1,
     input logic    [BEAT_COUNT_BITS-1:0] ingress_context_count_s1,
 
-    // Beat data at ingress stage 3
+    // Beat at ingress stage 3
     input beat_data_t ingress_context_data_s3,
+    input logic       ingress_context_divert_s3,
+
+    // Class of a first beat at stage 3
+    output logic context_ingress_zero_s3,
+    output logic context_ingress_ahead_s3,
+    output logic context_ingress_ahead_any_s3,
+    output seq_t context_ingress_tcp_end_s3,
 
     // Packet context at ingress stage 4
     output carry_t                  context_ingress_carried_s4,
     output logic                    context_ingress_gap_s4,
     output byte_t  [TAIL_BYTES-1:0] context_ingress_tail_s4,
-    output logic                    context_ingress_gap_event
+    output logic                    context_ingress_gap_event,
+    output logic                    context_ingress_after_valid_s4,
+    output seq_t                    context_ingress_after_seq_s4
 );
 
   localparam int SHIFTS = BEAT_BYTES + 1;
@@ -106,6 +120,7 @@ module dmsn_flow_context
   logic                     commit_valid_s3;
   logic                     commit_valid_s4;
   logic                     commit_valid_s5;
+  logic                     commit_unchanged_s3;
   commit_t                  commit_s3;
   commit_t                  commit_s4;
   commit_t                  commit_s5;
@@ -132,6 +147,7 @@ module dmsn_flow_context
   logic    [      FLOW_BITS-1:0] flow_s2;
   logic    [       SEQ_BITS-1:0] seq_s2;
   length_t                       length_s2;
+  seq_t                          tcp_length_s2;
   logic                          cut_s2;
   logic    [BEAT_COUNT_BITS-1:0] count_s2;
 
@@ -145,14 +161,15 @@ module dmsn_flow_context
 
   always_ff @(posedge clk) begin
     if (ingress_context_valid_s1) begin
-      first_s2  <= ingress_context_first_s1;
-      last_s2   <= ingress_context_last_s1;
-      stream_s2 <= ingress_context_stream_s1;
-      flow_s2   <= ingress_context_flow_s1;
-      seq_s2    <= ingress_context_seq_s1;
-      length_s2 <= ingress_context_length_s1;
-      cut_s2    <= ingress_context_cut_s1;
-      count_s2  <= ingress_context_count_s1;
+      first_s2      <= ingress_context_first_s1;
+      last_s2       <= ingress_context_last_s1;
+      stream_s2     <= ingress_context_stream_s1;
+      flow_s2       <= ingress_context_flow_s1;
+      seq_s2        <= ingress_context_seq_s1;
+      length_s2     <= ingress_context_length_s1;
+      tcp_length_s2 <= ingress_context_tcp_length_s1;
+      cut_s2        <= ingress_context_cut_s1;
+      count_s2      <= ingress_context_count_s1;
     end
   end
 
@@ -174,6 +191,8 @@ module dmsn_flow_context
   carry_t   [SOURCES-1:0] source_carried_after;
   logic     [SOURCES-1:0] source_pick;
   base_e    [SOURCES-1:0] source_base;
+  seq_t     [SOURCES-1:0] source_ahead;
+  seq_t     [SOURCES-1:0] source_behind;
 
   assign source_control = {control_read_data, commit_s5.control, commit_s4.control};
   assign source_match = {
@@ -183,10 +202,14 @@ module dmsn_flow_context
   };
   assign source_base = {BASE_RAM, BASE_RAM, BASE_WRITTEN};
 
+  // Distances to every source are taken before the pick, so that the window
+  // compare at stage 3 starts from a flop
   always_comb begin
     for (int source = 0; source < SOURCES; source++) begin
       source_in_sequence[source]   = (source_control[source].expected == seq_s2);
       source_carried_after[source] = carried_after(source_control[source].carried, length_s2);
+      source_ahead[source]         = seq_s2 - source_control[source].expected;
+      source_behind[source]        = source_control[source].expected - seq_s2;
     end
   end
 
@@ -202,6 +225,7 @@ module dmsn_flow_context
 
   logic   found_valid;
   logic   found_continue;
+  seq_t   found_expected;
   carry_t found_carried;
   carry_t found_carried_after;
   base_e  found_base;
@@ -209,6 +233,7 @@ module dmsn_flow_context
   always_comb begin
     found_valid = 1'b0;
     found_continue = 1'b0;
+    found_expected = '0;
     found_carried = '0;
     found_carried_after = '0;
     found_base = BASE_ZERO;
@@ -216,6 +241,7 @@ module dmsn_flow_context
       if (source_pick[source]) begin
         found_valid = source_control[source].valid;
         found_continue = source_control[source].valid && source_in_sequence[source];
+        found_expected = source_control[source].expected;
         found_carried = source_control[source].carried;
         found_carried_after = source_carried_after[source];
         found_base = source_base[source];
@@ -242,7 +268,6 @@ module dmsn_flow_context
   assign start_carried_after = carried_after('0, length_s2);
   assign carried_after_s2 = !first_s2 ? packet_carried_after
                           : carry_s2 ? found_carried_after : start_carried_after;
-  assign context_ingress_gap_event = open_s2 && found_valid && !found_continue;
 
   always_ff @(posedge clk) begin
     if (valid_s2 && first_s2) begin
@@ -262,13 +287,21 @@ module dmsn_flow_context
   assign commit_s2.control.carried = carried_after_s2;
 
   // Tail base and shift for stage 3
-  base_e               base_s3;
-  logic   [SHIFTS-1:0] shift_s3;
-  logic                valid_s3;
-  logic                first_s3;
-  logic                stream_s3;
-  carry_t              carried_s3;
-  logic                gap_s3;
+  base_e                base_s3;
+  logic   [ SHIFTS-1:0] shift_s3;
+  logic                 valid_s3;
+  logic                 first_s3;
+  logic                 last_s3;
+  logic                 stream_s3;
+  carry_t               carried_s3;
+  logic                 gap_s3;
+  logic                 found_valid_s3;
+  logic                 found_continue_s3;
+  seq_t                 found_expected_s3;
+  logic   [SOURCES-1:0] source_pick_s3;
+  seq_t   [SOURCES-1:0] source_ahead_s3;
+  seq_t   [SOURCES-1:0] source_behind_s3;
+  seq_t                 tcp_length_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,17 +312,26 @@ module dmsn_flow_context
     end else begin
       valid_s3 <= valid_s2;
       commit_valid_s3 <= commit_valid_s2;
-      commit_valid_s4 <= commit_valid_s3;
+      commit_valid_s4 <= commit_valid_s3 && !commit_unchanged_s3;
       commit_valid_s5 <= commit_valid_s4;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      first_s3   <= first_s2;
-      stream_s3  <= stream_s2;
-      carried_s3 <= carried_s2;
-      gap_s3     <= gap_s2;
+      first_s3                   <= first_s2;
+      last_s3                    <= last_s2;
+      stream_s3                  <= stream_s2;
+      carried_s3                 <= carried_s2;
+      gap_s3                     <= gap_s2;
+      found_valid_s3             <= found_valid;
+      found_continue_s3          <= found_continue;
+      found_expected_s3          <= found_expected;
+      source_pick_s3             <= source_pick;
+      source_ahead_s3            <= source_ahead;
+      source_behind_s3           <= source_behind;
+      tcp_length_s3              <= tcp_length_s2;
+      context_ingress_tcp_end_s3 <= seq_s2 + tcp_length_s2;
       if (!first_s2) begin
         base_s3 <= BASE_RUNNING;
       end else if (carry_s2) begin
@@ -330,6 +372,94 @@ module dmsn_flow_context
       .read_address (flow_s2),
       .read_data    (tail_read_data)
   );
+
+  // ==========================================================================
+  // Stage 3: class
+  // ==========================================================================
+
+  logic [SOURCES-1:0] source_ahead_window;
+  logic [SOURCES-1:0] source_ahead_any;
+  logic [SOURCES-1:0] source_behind_window;
+
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      source_ahead_window[source] = (source_ahead_s3[source] != '0)
+                                  && (source_ahead_s3[source] <= ingress_context_hold_window);
+      source_ahead_any[source] = (source_ahead_s3[source] != '0)
+                               && !source_ahead_s3[source][SEQ_BITS-1];
+      source_behind_window[source] = (source_behind_s3[source] != '0)
+                                   && (source_behind_s3[source] <= ingress_context_hold_window);
+    end
+  end
+
+  logic classed_s3;
+  logic zero_s3;
+  logic ahead_window_s3;
+  logic ahead_any_s3;
+  logic behind_window_s3;
+  seq_t behind_s3;
+
+  assign classed_s3 = ingress_context_reassembly_enable && valid_s3 && first_s3 && stream_s3
+                    && found_valid_s3;
+  assign zero_s3 = first_s3 && last_s3 && (tcp_length_s3 == '0);
+  assign ahead_window_s3 = |(source_pick_s3 & source_ahead_window);
+  assign ahead_any_s3 = |(source_pick_s3 & source_ahead_any);
+  assign behind_window_s3 = |(source_pick_s3 & source_behind_window);
+
+  always_comb begin
+    behind_s3 = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      behind_s3 |= {SEQ_BITS{source_pick_s3[source]}} & source_behind_s3[source];
+    end
+  end
+
+  assign context_ingress_zero_s3 = zero_s3;
+  assign context_ingress_ahead_s3 = classed_s3 && ahead_window_s3 && !zero_s3;
+  assign context_ingress_ahead_any_s3 = classed_s3 && ahead_any_s3 && !zero_s3;
+
+  // Class held over to the packet's last beat
+  logic packet_behind_q;
+  seq_t packet_behind_distance_q;
+  logic packet_found_valid_q;
+  seq_t packet_found_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3 && first_s3) begin
+      packet_behind_q          <= classed_s3 && behind_window_s3;
+      packet_behind_distance_q <= behind_s3;
+      packet_found_valid_q     <= found_valid_s3;
+      packet_found_expected_q  <= found_expected_s3;
+    end
+  end
+
+  // Rows that leave the context unchanged write nothing, so the forwarding
+  // sources never carry them
+  logic behind_packet;
+  seq_t behind_distance;
+  logic behind_unchanged;
+  logic zero_unchanged;
+  logic before_valid;
+  seq_t before_expected;
+
+  assign behind_packet = first_s3 ? (classed_s3 && behind_window_s3) : packet_behind_q;
+  assign behind_distance = first_s3 ? behind_s3 : packet_behind_distance_q;
+  assign behind_unchanged = behind_packet && (tcp_length_s3 <= behind_distance);
+  assign zero_unchanged = classed_s3 && zero_s3 && !found_continue_s3;
+  assign commit_unchanged_s3 = ingress_context_divert_s3 || behind_unchanged || zero_unchanged;
+  assign before_valid = first_s3 ? found_valid_s3 : packet_found_valid_q;
+  assign before_expected = first_s3 ? found_expected_s3 : packet_found_expected_q;
+
+  // Context after the packet, for the release compare at stage 4
+  always_ff @(posedge clk) begin
+    if (valid_s3 && last_s3) begin
+      context_ingress_after_valid_s4 <= commit_unchanged_s3 ? before_valid
+                                                            : commit_s3.control.valid;
+      context_ingress_after_seq_s4 <= commit_unchanged_s3 ? before_expected
+                                                          : commit_s3.control.expected;
+    end
+  end
+
+  assign context_ingress_gap_event = valid_s3 && first_s3 && gap_s3 && !ingress_context_divert_s3;
 
   // ==========================================================================
   // Stage 3: tail update

@@ -8,8 +8,150 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from dmsn_tb import rng, start_clock
-from ingress_model import (CAUSE_PROTOCOL_FAULT, COUNT_STEP_BITS, COUNTERS, LINE_BYTES, Accepted,
-                           Beat, IngressModel, build_of, to_bytes, unpack)
+from ingress_model import (CAUSE_PROTOCOL_FAULT, COUNT_STEP_BITS, COUNTERS, FULL_SEQ, HOLE_HOLD,
+                           HOLE_REFUSE_JOIN, LINE_BYTES, Accepted, Beat, IngressModel, Settings,
+                           build_of, pack, to_bytes, unpack)
+
+
+class BufferStub:
+    """The reassembly buffer's side of the interface, as a test drives it.
+
+    Lookups are answered two cycles later, requests take effect for the
+    next cycle, and a releasing entry is read out once ingress is quiet.
+    Room is a knob of the test, limited by the free hole entries.
+    """
+
+    def __init__(self, build, settings):
+        self.build = build
+        self.settings = settings
+        self.entries = {}
+        self.lookups = collections.deque([None, None])
+        self.writing = None
+        self.reading = None
+        self.beats = collections.deque()
+        self.requests = []
+        self.held = []
+        self.current = None
+        self.releases = []
+
+    def match(self, flow):
+        for index, entry in self.entries.items():
+            if entry["flow"] == flow:
+                return index
+        return None
+
+    def free_index(self):
+        for index in range(self.build.hole_entries):
+            if index not in self.entries:
+                return index
+        return None
+
+    @property
+    def pending(self):
+        return self.reading is not None or any(entry["releasing"]
+                                               for entry in self.entries.values())
+
+    def drive(self, dut):
+        """Inputs for this cycle, from the state left by earlier cycles."""
+        build = self.build
+        lookup = self.lookups[0]
+        found = lookup is not None and lookup in self.entries
+        entry = self.entries.get(lookup, {}) if found else {}
+        dut.reassembly_ingress_found.value = int(found)
+        dut.reassembly_ingress_entry.value = lookup if found else 0
+        dut.reassembly_ingress_hole.value = pack(
+            {"releasing": int(entry.get("releasing", False)), "start": entry.get("start", 0),
+             "tcp_end": entry.get("tcp_end", 0)}, build.hole_fields())
+        dut.reassembly_ingress_room_new.value = int(self.settings.room_new
+                                                    and self.free_index() is not None)
+        dut.reassembly_ingress_room_append.value = int(self.settings.room_append)
+        dut.reassembly_ingress_release_pending.value = int(self.pending)
+        beat = self.beats[0] if self.beats else None
+        dut.reassembly_ingress_release_valid.value = int(beat is not None)
+        dut.reassembly_ingress_release_beat.value = beat[0] if beat else 0
+        return beat
+
+    def sample(self, dut, released):
+        """Requests of this cycle, applied at its end."""
+        build = self.build
+        if self.reading is None and self.beats:
+            raise AssertionError("released beats left with no list being read")
+        if released:
+            self.beats.popleft()
+            if not self.beats:
+                del self.entries[self.reading]
+                self.reading = None
+
+        # Lookup at stage 1, matched against the entries made before it
+        if int(dut.ingress_reassembly_lookup_valid.value):
+            self.lookups.append(self.match(int(dut.ingress_reassembly_lookup_flow.value)))
+        else:
+            self.lookups.append(None)
+        self.lookups.popleft()
+
+        if int(dut.ingress_reassembly_hold_valid.value):
+            request = unpack(int(dut.ingress_reassembly_hold.value), build.hold_fields())
+            self.requests.append(dict(request))
+            user = request["user"]
+            if request["op"] == HOLE_HOLD and not request["found"]:
+                index = self.free_index()
+                assert index is not None, "hold with no free entry"
+                self.entries[index] = {"flow": user & 0xFFFF, "start": (user >> 16) & FULL_SEQ,
+                                       "tcp_end": 0, "releasing": False, "fill": False,
+                                       "segments": []}
+            else:
+                index = request["entry"]
+                assert index in self.entries, f"request for entry {index}, which is free"
+            entry = self.entries[index]
+            if request["op"] == HOLE_REFUSE_JOIN:
+                entry["releasing"] = True
+                entry["fill"] = False
+            self.writing = (index, request["op"], user, bytearray())
+        if int(dut.ingress_reassembly_write_valid.value):
+            assert self.writing is not None, "held beat with no hold request"
+            index, op, user, data = self.writing
+            beat = unpack(int(dut.ingress_reassembly_write.value), build.held_beat_fields())
+            data += to_bytes(beat["data"], build.beat_bytes)[:beat["count"]]
+            if beat["last"]:
+                entry = self.entries[index]
+                entry["segments"].append((user, bytes(data), beat["cut"]))
+                if op == HOLE_HOLD:
+                    entry["tcp_end"] = beat["tcp_end"]
+                self.held.append({"data": bytes(data), "length": beat["length"],
+                                  "cut": beat["cut"], "tcp_end": beat["tcp_end"]})
+                self.writing = None
+        if int(dut.ingress_reassembly_release_valid.value):
+            request = unpack(int(dut.ingress_reassembly_release.value),
+                             build.release_request_fields())
+            self.releases.append(dict(request))
+            entry = self.entries[request["entry"]]
+            if not entry["releasing"]:
+                entry["releasing"] = True
+                entry["fill"] = bool(request["fill"])
+
+        # A list is read only while ingress is quiet, so nothing can still join it
+        if self.reading is None and int(dut.ingress_reassembly_quiet.value):
+            for index, entry in sorted(self.entries.items()):
+                if entry["releasing"]:
+                    self.start_reading(index, entry)
+                    break
+
+    def start_reading(self, index, entry):
+        size = self.build.beat_bytes
+        self.reading = index
+        for user, data, cut in entry["segments"]:
+            chunks = [data[i:i + size] for i in range(0, len(data), size)] or [b""]
+            for number, chunk in enumerate(chunks):
+                last = number == len(chunks) - 1
+                user_bits = (user & ((1 << 65) - 1)) | (int(last) << 65)
+                value = pack({"data": int.from_bytes(chunk + bytes(size - len(chunk)), "little"),
+                              "keep": (1 << len(chunk)) - 1, "last": int(last),
+                              "cut": int(cut and last), "fill": int(entry["fill"]),
+                              "user": user_bits}, self.build.release_beat_fields())
+                beat = Beat(chunk + bytes(size - len(chunk)), (1 << len(chunk)) - 1, last)
+                beat.user_bits = user_bits
+                beat.cut = bool(cut and last)
+                self.beats.append((value, beat))
 
 
 class IngressEnv:
@@ -32,6 +174,7 @@ class IngressEnv:
         self.filter_map = 0
         self.hold_release = False
         self.extra_free = collections.deque()
+        self.settings = Settings()
 
         self.queue = collections.deque()
         self.current = None
@@ -39,7 +182,9 @@ class IngressEnv:
         self.accepted_beats = 0
         self.packet_beats = []
         self.packets = []
-        self.model = IngressModel(self.build)
+        self.model = IngressModel(self.build, self.settings)
+        self.stub = BufferStub(self.build, self.settings)
+        self.in_flight = collections.deque([None] * 3)
 
         # Collector, release and rate-match state
         self.credit_owed = 0
@@ -53,6 +198,7 @@ class IngressEnv:
         self.tb_packet_bytes = 0
         self.tb_cut = False
         self.tb_map = 0
+        self.tb_released = False
 
         # Observed outputs
         self.window = []
@@ -64,6 +210,7 @@ class IngressEnv:
         self.cause_pulses = 0
         self.stalls = 0
         self.blocked_first = 0
+        self.waited_for_release = 0
         self.open_lines = collections.deque()
         self.owned_lines = set()
 
@@ -76,9 +223,14 @@ class IngressEnv:
                      "command_ingress_generation", "command_ingress_map",
                      "collector_ingress_credit", "release_ingress_tag_free",
                      "release_ingress_lines_free_valid", "release_ingress_lines_free_count",
-                     "release_ingress_report_beat"):
+                     "release_ingress_report_beat", "regs_ingress_reassembly_enable",
+                     "reassembly_ingress_found", "reassembly_ingress_entry",
+                     "reassembly_ingress_hole", "reassembly_ingress_room_new",
+                     "reassembly_ingress_room_append", "reassembly_ingress_release_pending",
+                     "reassembly_ingress_release_valid", "reassembly_ingress_release_beat"):
             getattr(dut, name).value = 0
         dut.regs_ingress_scan_enable.value = 1
+        dut.regs_ingress_hold_window.value = self.settings.hold_window
 
     async def start(self):
         """Reset, check tready stays low, and wait for the initialization sweep."""
@@ -113,7 +265,8 @@ class IngressEnv:
         self.queue.extend(beats)
 
     def idle(self):
-        return not self.queue and self.current is None
+        return (not self.queue and self.current is None and not self.stub.pending
+                and not self.tb_in_packet)
 
     async def wait_idle(self, settle=20):
         while not self.idle():
@@ -124,7 +277,8 @@ class IngressEnv:
     async def drain(self):
         """Wait until every packet has ended and been released."""
         await self.wait_idle()
-        while self.releases or len(self.ends) < len(self.packets) or self.extra_free:
+        while (self.releases or len(self.ends) < len(self.model.ends) or self.extra_free
+               or self.stub.pending):
             await RisingEdge(self.dut.clk)
         for _ in range(10):
             await RisingEdge(self.dut.clk)
@@ -154,6 +308,10 @@ class IngressEnv:
             dut.regs_ingress_first_match.value = self.first_match
             dut.command_ingress_generation.value = self.generation
             dut.command_ingress_map.value = self.filter_map
+            dut.regs_ingress_reassembly_enable.value = int(self.settings.enable)
+            dut.regs_ingress_hold_window.value = self.settings.hold_window
+            pending = self.stub.pending
+            offered = self.stub.drive(dut)
 
             # Collector credits
             credit = 0
@@ -186,24 +344,39 @@ class IngressEnv:
 
             await ReadOnly()
             ready = int(dut.s_axis_tready.value)
-            self.check_ready(ready, beat)
+            release_ready = int(dut.ingress_reassembly_release_ready.value)
+            self.check_ready(ready, release_ready, beat, pending, offered is not None)
             accept = beat is not None and ready
+            released = offered is not None and release_ready
             if beat is not None and not ready:
                 self.stalls += 1
-            self.check_map(accept)
-            self.sample_outputs()
+                if pending and not self.tb_in_packet:
+                    self.waited_for_release += 1
+            self.check_map(accept or released)
+            diverted = self.sample_outputs()
+            self.stub.sample(dut, released)
             if lines_valid:
                 self.release_lines(lines_free)
 
             # Model state after this cycle
+            refund = self.in_flight.popleft()
+            if diverted:
+                assert refund is not None, f"cycle {self.cycle}: diverted beat not in flight"
+                self.tb_free_lines += refund[0]
+                self.tb_free_tags += refund[1]
+                self.tb_credits += 1
+            reserved = None
             if accept:
-                self.take(beat)
+                reserved = self.take(beat)
                 self.current = None
-            self.tb_credits += credit - int(bool(accept))
+            elif released:
+                reserved = self.take(offered[1], released=True)
+            self.in_flight.append(reserved)
+            self.tb_credits += credit - int(bool(accept or released))
             self.tb_free_tags += tag_free
             self.tb_free_lines += lines_free if lines_valid else 0
             self.tb_debt = max(0, self.tb_debt - 1) + report_beat
-            if accept and beat.last:
+            if (accept and beat.last) or (released and offered[1].last):
                 self.tb_debt += build.header_beats + 1
 
     # ------------------------------------------------------------ acceptance
@@ -213,14 +386,21 @@ class IngressEnv:
         return (not self.tb_cut and self.tb_packet_bytes % LINE_BYTES == 0
                 and self.tb_packet_bytes < build.largest_packet)
 
-    def check_ready(self, ready, beat):
+    def check_ready(self, ready, release_ready, beat, pending, offered):
         """tready follows the acceptance rules of the interface document."""
         first = not self.tb_in_packet
         if first:
             lines_ok = self.tb_free_lines >= 2 and self.tb_free_tags > 0 and self.driven[3]
         else:
             lines_ok = self.tb_free_lines >= 1 or not self.may_open()
-        allowed = self.tb_credits > 0 and self.tb_debt == 0 and lines_ok
+        terms = self.tb_credits > 0 and self.tb_debt == 0 and lines_ok
+        release_turn = self.tb_released if self.tb_in_packet else True
+        assert release_ready == int(terms and release_turn), \
+            f"cycle {self.cycle}: release ready {release_ready}, terms {terms}"
+        if self.tb_in_packet:
+            allowed = terms and not self.tb_released
+        else:
+            allowed = terms and not pending and not offered
         if ready:
             assert allowed, (f"cycle {self.cycle}: tready high with credits {self.tb_credits} "
                              f"debt {self.tb_debt} lines {self.tb_free_lines} "
@@ -235,9 +415,11 @@ class IngressEnv:
         want = self.tb_map if self.tb_in_packet else self.driven[1]
         assert got == want, f"cycle {self.cycle}: active map {got:#x}, expected {want:#x}"
 
-    def take(self, beat):
+    def take(self, beat, released=False):
+        """Accept one beat; returns the lines and tag it reserves."""
         build = self.build
         first = not self.tb_in_packet
+        lines = 0
         if first:
             self.packet_beats = []
             self.packet_fields = self.driven[:3]
@@ -246,8 +428,12 @@ class IngressEnv:
             self.tb_free_tags -= 1
             self.tb_free_lines -= 1
             self.tb_map = self.driven[1]
-        self.packet_beats.append(Beat.from_user(beat.data, beat.keep, beat.last, beat.user))
-        self.credit_owed += 1
+            self.tb_released = released
+            lines = 1
+        user = beat.user_bits if released else beat.user
+        taken = Beat.from_user(beat.data, beat.keep, beat.last, user)
+        taken.cut = getattr(beat, "cut", False)
+        self.packet_beats.append(taken)
         self.accepted_beats += 1
 
         # Lines this beat opens
@@ -259,20 +445,25 @@ class IngressEnv:
             else:
                 if self.tb_packet_bytes % LINE_BYTES == 0:
                     self.tb_free_lines -= 1
+                    lines += 1
                 self.tb_packet_bytes += build.beat_bytes
         self.tb_in_packet = not beat.last
         if beat.last:
             generation, filter_map, first_match = self.packet_fields
-            accepted = Accepted(self.packet_beats, generation, filter_map, bool(first_match))
+            accepted = Accepted(self.packet_beats, generation, filter_map, bool(first_match),
+                                released)
             self.packets.append(accepted)
             self.model.packet(accepted)
+        return lines, int(first)
 
     # ------------------------------------------------------------ outputs
 
     def sample_outputs(self):
+        """Record this cycle's outputs; returns whether a beat was diverted."""
         dut = self.dut
         build = self.build
         if int(dut.ingress_window_valid.value):
+            self.credit_owed += 1
             fields = unpack(int(dut.ingress_window_beat.value), build.beat_fields())
             meta = unpack(fields["meta"], build.meta_fields())
             meta["data"] = to_bytes(fields["data"], build.beat_bytes)[:meta["count"]]
@@ -309,6 +500,7 @@ class IngressEnv:
                 self.counts[name] += (counts >> (COUNT_STEP_BITS * index)) & mask
         if (int(dut.ingress_causes.value) >> CAUSE_PROTOCOL_FAULT) & 1:
             self.cause_pulses += 1
+        return bool(int(dut.ingress_reassembly_write_valid.value))
 
     def claim_line(self, line, what):
         """A line is opened only when no unreleased packet holds it."""
@@ -328,8 +520,8 @@ class IngressEnv:
     def check(self):
         model = self.model
         dut = self.dut
-        assert len(self.window) == self.accepted_beats, \
-            f"{self.accepted_beats} beats accepted, {len(self.window)} sent down"
+        assert len(self.window) == len(model.window), \
+            f"{len(self.window)} beats sent down, expected {len(model.window)}"
         for index, (got, want) in enumerate(zip(self.window, model.window)):
             where = f"window beat {index} (cycle {got['cycle']})"
             for key in ("tag", "offset", "count", "first", "last", "carried", "map", "data"):
@@ -361,7 +553,16 @@ class IngressEnv:
             if name == "INPUT_STALLS":
                 want = self.stalls
             assert self.counts[name] == want, f"counter {name}: {self.counts[name]} != {want}"
+        for what, got, want in (("hold request", self.stub.requests, model.holds),
+                                ("held segment", self.stub.held, model.held),
+                                ("release request", self.stub.releases, model.release_requests)):
+            for index, (seen, expected) in enumerate(zip(got, want)):
+                assert seen == expected, f"{what} {index}: {seen} != {expected}"
+            assert len(got) == len(want), f"{len(got)} {what}s, expected {len(want)}"
+        assert not self.stub.entries and not model.holes, \
+            f"segments still held: {self.stub.entries}, model {model.holes}"
         assert self.cause_pulses == model.fault_beats, \
             f"PROTOCOL_FAULT cause {self.cause_pulses} times, {model.fault_beats} faulty beats"
-        dut._log.info("checked %d packets, %d beats, %d stalls, %d history writes",
-                      len(self.packets), self.accepted_beats, self.stalls, len(self.writes))
+        dut._log.info("checked %d packets, %d beats, %d stalls, %d history writes, %d held",
+                      len(self.packets), self.accepted_beats, self.stalls, len(self.writes),
+                      len(self.stub.held))

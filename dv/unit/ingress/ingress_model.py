@@ -12,13 +12,20 @@ CARRY_BITS = 6
 GEN_BITS = 64
 USER_BITS = 66
 FULL_SEQ = 0xFFFFFFFF
+HALF_SEQ = 1 << 31
 
 COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", "BUCKET_HITS",
             "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS", "DRAM_ERRORS",
             "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS", "OVERSIZE_PACKETS",
-            "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS")
+            "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS",
+            "HELD_SEGMENTS", "RELEASED_SEGMENTS", "FLUSHED_SEGMENTS", "REFUSED_HOLDS")
 COUNT_STEP_BITS = 7
 CAUSE_PROTOCOL_FAULT = 3
+
+# Hold request operations
+HOLE_HOLD = 0
+HOLE_JOIN = 1
+HOLE_REFUSE_JOIN = 2
 
 
 def clog2(value):
@@ -35,6 +42,7 @@ class Build:
     history_lines: int
     largest_packet: int
     collector_depth: int
+    hole_entries: int
 
     @property
     def history_bytes(self):
@@ -68,6 +76,10 @@ class Build:
     def filter_bits(self):
         return clog2(self.classes + 1)
 
+    @property
+    def hole_bits(self):
+        return clog2(self.hole_entries)
+
     # Packed layouts, most significant field first
     def meta_fields(self):
         return [("tag", self.tag_bits), ("offset", POS_BITS), ("count", self.count_bits),
@@ -84,17 +96,35 @@ class Build:
 
     def info_fields(self):
         return [("generation", GEN_BITS), ("group_mask", 16), ("carried", CARRY_BITS),
-                ("first_match", 1), ("gap", 1), ("first_line", self.line_bits),
+                ("first_match", 1), ("gap", 1), ("held", 1), ("first_line", self.line_bits),
                 ("user", USER_BITS)]
 
     def end_fields(self):
         return [("length", LENGTH_BITS), ("oversize", 1)]
 
+    # Reassembly interface
+    def hole_fields(self):
+        return [("releasing", 1), ("start", 32), ("tcp_end", 32)]
+
+    def hold_fields(self):
+        return [("op", 2), ("found", 1), ("entry", self.hole_bits), ("user", USER_BITS)]
+
+    def held_beat_fields(self):
+        return [("last", 1), ("data", 8 * self.beat_bytes), ("count", self.count_bits),
+                ("length", LENGTH_BITS), ("cut", 1), ("tcp_end", 32)]
+
+    def release_request_fields(self):
+        return [("fill", 1), ("entry", self.hole_bits)]
+
+    def release_beat_fields(self):
+        return [("data", 8 * self.beat_bytes), ("keep", self.beat_bytes), ("last", 1),
+                ("cut", 1), ("fill", 1), ("user", USER_BITS)]
+
 
 BUILDS = {
-    32: Build("large", 32, 8, 4096, 512, 1024, 9216, 64),
-    8: Build("small", 8, 8, 1024, 128, 512, 9216, 32),
-    4: Build("layout", 4, 2, 16, 16, 32, 1024, 16),
+    32: Build("large", 32, 8, 4096, 512, 1024, 9216, 64, 64),
+    8: Build("small", 8, 8, 1024, 128, 512, 9216, 32, 16),
+    4: Build("layout", 4, 2, 16, 16, 32, 1024, 16, 4),
 }
 
 
@@ -112,6 +142,13 @@ def unpack(value, fields):
         out[name] = value & ((1 << bits) - 1)
         value >>= bits
     return out
+
+
+def pack(values, fields):
+    value = 0
+    for name, bits in fields:
+        value = (value << bits) | (values.get(name, 0) & ((1 << bits) - 1))
+    return value
 
 
 def to_bytes(value, count):
@@ -176,14 +213,52 @@ class Accepted:
     generation: int
     filter_map: int
     first_match: bool
+    released: bool = False
+
+
+@dataclasses.dataclass
+class Held:
+    """A segment kept by the reassembly buffer."""
+    user: int
+    payload: bytes
+    cut: bool
+    tcp_end: int
+
+
+@dataclasses.dataclass
+class Hole:
+    index: int
+    flow: int
+    start: int
+    tcp_end: int
+    releasing: bool = False
+    fill: bool = False
+    segments: list = dataclasses.field(default_factory=list)
+
+
+class Settings:
+    """Reassembly inputs as the hold decision sees them."""
+
+    def __init__(self):
+        self.enable = False
+        self.hold_window = 0xFFFF
+        self.room_new = True
+        self.room_append = True
 
 
 class IngressModel:
-    """Expected port activity for packets in acceptance order."""
+    """Expected port activity for packets in acceptance order.
 
-    def __init__(self, build):
+    Port packets arrive at their last beat's acceptance, released packets at
+    theirs. The model keeps its own hole table, which the buffer stub must
+    agree with for the decisions to match.
+    """
+
+    def __init__(self, build, settings=None):
         self.build = build
+        self.settings = settings or Settings()
         self.contexts = {}
+        self.holes = {}
         self.next_tag = 0
         self.next_line = 0
         self.window = []
@@ -191,6 +266,10 @@ class IngressModel:
         self.writes = []
         self.starts = []
         self.ends = []
+        self.holds = []
+        self.held = []
+        self.release_requests = []
+        self.decisions = []
         self.counts = {name: 0 for name in COUNTERS}
         self.fault_beats = 0
 
@@ -217,7 +296,127 @@ class IngressModel:
             fault = True
         return taken, fault
 
+    def payload(self, beats):
+        """Kept payload, TCP length, cut flag and faulty beats of a packet."""
+        first = beats[0]
+        payload = bytearray()
+        tcp_length = 0
+        cut = False
+        faults = 0
+        for beat in beats:
+            taken, fault = self.beat_bytes(beat, first)
+            room = self.build.largest_packet - len(payload)
+            kept = taken[:max(0, room)]
+            cut = cut or len(kept) < len(taken)
+            payload += kept
+            tcp_length += len(taken)
+            faults += int(fault)
+        return bytes(payload), tcp_length, cut, faults
+
+    # ------------------------------------------------------------ decisions
+
+    def free_index(self):
+        used = {hole.index for hole in self.holes.values()}
+        for index in range(self.build.hole_entries):
+            if index not in used:
+                return index
+        return None
+
+    def decide(self, first, tcp_length, zero):
+        """Hold decision of a port segment: (op or None, found, refused)."""
+        settings = self.settings
+        hole = self.holes.get(first.flow)
+        if hole is not None and hole.releasing:
+            return (None if zero else HOLE_JOIN), True, False
+        context = self.contexts.get(first.flow, Context())
+        if not settings.enable or not context.valid or zero:
+            return None, hole is not None, False
+        ahead = (first.seq - context.expected) & FULL_SEQ
+        if 1 <= ahead <= settings.hold_window:
+            if hole is None and settings.room_new and self.free_index() is not None:
+                return HOLE_HOLD, False, False
+            if hole is not None and first.seq == hole.tcp_end and settings.room_append:
+                return HOLE_HOLD, True, False
+            return (HOLE_REFUSE_JOIN if hole is not None else None), hole is not None, True
+        if hole is not None and 1 <= ahead < HALF_SEQ:
+            return HOLE_REFUSE_JOIN, True, True
+        return None, hole is not None, False
+
     def packet(self, accepted):
+        beats = accepted.beats
+        first = beats[0]
+        payload, tcp_length, cut, faults = self.payload(beats)
+        if accepted.released:
+            self.released(accepted, payload)
+            return
+        self.fault_beats += faults
+        self.counts["PACKETS_IN"] += 1
+        self.counts["BYTES_IN"] += len(payload)
+        self.counts["OVERSIZE_PACKETS"] += int(cut)
+        self.counts["PROTOCOL_FAULTS"] = self.fault_beats
+
+        tracked = first.stream and first.flow < self.build.flows
+        zero = len(beats) == 1 and tcp_length == 0
+        op, found, refused = None, False, False
+        if tracked:
+            op, found, refused = self.decide(first, tcp_length, zero)
+        self.counts["REFUSED_HOLDS"] += int(refused)
+        self.decisions.append(op)
+        if op is None:
+            holding = found and not self.holes[first.flow].releasing
+            after = self.scan(accepted, payload, cut, tcp_length)
+            if holding:
+                self.release_compare(self.holes[first.flow], after)
+            return
+
+        # Diverted to the buffer
+        tcp_end = (first.seq + tcp_length) & FULL_SEQ
+        hole = self.holes.get(first.flow)
+        if op == HOLE_HOLD and hole is None:
+            hole = Hole(self.free_index(), first.flow, first.seq, tcp_end)
+            self.holes[first.flow] = hole
+        if op == HOLE_HOLD:
+            hole.tcp_end = tcp_end
+            self.counts["HELD_SEGMENTS"] += 1
+        if op == HOLE_REFUSE_JOIN:
+            hole.releasing = True
+            hole.fill = False
+        hole.segments.append(Held(first.user, payload, cut, tcp_end))
+        # The stub drives entry 0 when the flow has none
+        self.holds.append({"op": op, "found": int(found), "entry": hole.index if found else 0,
+                           "user": first.user})
+        self.held.append({"data": payload, "length": len(payload), "cut": int(cut),
+                          "tcp_end": tcp_end})
+
+    def release_compare(self, hole, after):
+        valid, expected = after
+        distance = (expected - hole.start) & FULL_SEQ
+        fill = valid and distance == 0
+        flush = not valid or 1 <= distance < HALF_SEQ
+        if fill or flush:
+            hole.releasing = True
+            hole.fill = fill
+            self.release_requests.append({"fill": int(fill), "entry": hole.index})
+
+    def released(self, accepted, payload):
+        first = accepted.beats[0]
+        hole = self.holes.get(first.flow)
+        assert hole is not None and hole.releasing and hole.segments, \
+            f"released packet of flow {first.flow} with no release pending in the model"
+        held = hole.segments.pop(0)
+        assert payload == held.payload, f"released payload of flow {first.flow} differs"
+        assert first.user & ((1 << 65) - 1) == held.user & ((1 << 65) - 1), "released sideband"
+        cut = accepted.beats[-1].cut
+        assert cut == held.cut, "released cut flag"
+        self.counts["RELEASED_SEGMENTS" if hole.fill else "FLUSHED_SEGMENTS"] += 1
+        if not hole.segments:
+            del self.holes[first.flow]
+        self.scan(accepted, payload, cut, len(payload))
+
+    # ------------------------------------------------------------ scan
+
+    def scan(self, accepted, payload, oversize, tcp_length):
+        """Outputs of a scanned packet; returns the context after it."""
         build = self.build
         beats = accepted.beats
         first = beats[0]
@@ -228,6 +427,7 @@ class IngressModel:
         tracked = first.stream and first.flow < build.flows
         carried = b""
         gap = False
+        context = Context()
         if tracked:
             context = self.contexts.setdefault(first.flow, Context())
             if context.valid and context.expected == first.seq:
@@ -235,16 +435,14 @@ class IngressModel:
             elif context.valid:
                 gap = True
 
-        # Beats
-        payload = bytearray()
-        oversize = False
+        # Beats, with the payload split as it was kept
+        offset = 0
         for index, beat in enumerate(beats):
-            taken, fault = self.beat_bytes(beat, first)
-            room = build.largest_packet - len(payload)
-            kept = taken[:max(0, room)]
-            if len(kept) < len(taken):
-                oversize = True
-            offset = len(payload)
+            if accepted.released:
+                taken = beat.data[:bin(beat.keep).count("1")]
+            else:
+                taken, _ = self.beat_bytes(beat, first)
+            kept = taken[:max(0, build.largest_packet - offset)]
             self.window.append({
                 "tag": tag, "offset": offset, "count": len(kept), "first": index == 0,
                 "last": beat.last, "carried": len(carried), "map": accepted.filter_map,
@@ -254,8 +452,7 @@ class IngressModel:
                 line = (tail_line + 1 + offset // LINE_BYTES) % build.history_lines
                 position = (offset % LINE_BYTES) // build.beat_bytes
                 self.writes.append({"line": line, "beat": position, "data": kept})
-            payload += kept
-            self.fault_beats += int(fault)
+            offset += len(kept)
 
         # History and packet table
         line_data = bytes(LINE_BYTES - len(carried)) + carried
@@ -263,21 +460,30 @@ class IngressModel:
         self.starts.append({
             "tag": tag, "generation": accepted.generation, "group_mask": first.groups,
             "carried": len(carried), "first_match": int(accepted.first_match), "gap": int(gap),
-            "first_line": tail_line, "user": first.user,
+            "held": int(accepted.released), "first_line": tail_line, "user": first.user,
         })
         self.ends.append({"tag": tag, "length": len(payload), "oversize": int(oversize)})
+        self.counts["SEQUENCE_GAPS"] += int(gap)
 
         # Context after the packet
-        if tracked:
+        before = (context.valid, context.expected)
+        if tracked and not self.unchanged(first, context, tcp_length, len(beats) == 1):
             context.valid = not oversize
             context.expected = (first.seq + len(payload)) & FULL_SEQ
-            context.carried = (carried + bytes(payload))[-TAIL_BYTES:]
+            context.carried = (carried + payload)[-TAIL_BYTES:]
+        after = (context.valid, context.expected) if tracked else before
 
         lines = 1 + -(-len(payload) // LINE_BYTES)
         self.next_line = (self.next_line + lines) % build.history_lines
         self.next_tag = (self.next_tag + 1) % build.tags
-        self.counts["PACKETS_IN"] += 1
-        self.counts["BYTES_IN"] += len(payload)
-        self.counts["SEQUENCE_GAPS"] += int(gap)
-        self.counts["OVERSIZE_PACKETS"] += int(oversize)
-        self.counts["PROTOCOL_FAULTS"] = self.fault_beats
+        return after
+
+    def unchanged(self, first, context, tcp_length, one_beat):
+        """Rows of the reassembly table that leave a valid context alone."""
+        settings = self.settings
+        if not settings.enable or not context.valid or first.seq == context.expected:
+            return False
+        if one_beat and tcp_length == 0:
+            return True
+        behind = (context.expected - first.seq) & FULL_SEQ
+        return 1 <= behind <= settings.hold_window and tcp_length <= behind

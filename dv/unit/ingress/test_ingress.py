@@ -293,3 +293,256 @@ async def credit_and_tag_limits(dut):
     env.hold_release = False
     await env.drain()
     env.check()
+
+
+# ============================================================================
+# Reassembly: hold decisions against a stub of the buffer
+# ============================================================================
+
+def reassembly_on(env, **settings):
+    env.settings.enable = True
+    for name, value in settings.items():
+        setattr(env.settings, name, value)
+
+
+def segments(build, random, flow, seq, lengths):
+    """Consecutive segments of one flow, as (seq, beats) pairs."""
+    out = []
+    for length in lengths:
+        out.append((seq, segment(build, text(random, length), flow=flow, seq=seq)))
+        seq = (seq + length) & 0xFFFFFFFF
+    return out, seq
+
+
+@cocotb.test()
+async def short_held_segments_back_to_back(dut):
+    """Held one-beat segments leave no gap in tags or lines."""
+    env = await started(dut, 20000, valid_rate=1.0, credit_rate=1.0, report_beat_rate=0.0)
+    build = env.build
+    random = env.random
+    size = build.beat_bytes
+    reassembly_on(env)
+
+    # Open three flows in sequence
+    ends = {}
+    for flow in (3, 4, 5):
+        parts, ends[flow] = segments(build, random, flow, 1000 * flow, [2 * size])
+        env.send(parts[0][1])
+
+    # Short segments of each flow arrive ahead of a missing one, interleaved
+    # with in-sequence packets of flow 6, every packet at the highest rate
+    missing = {}
+    held = {}
+    parts6, seq6 = segments(build, random, 6, 0, [random.randint(1, size) for _ in range(12)])
+    for flow in (3, 4, 5):
+        gap = random.randint(1, size)
+        missing[flow] = (ends[flow], gap)
+        held[flow], ends[flow] = segments(build, random, flow, (ends[flow] + gap) & 0xFFFFFFFF,
+                                          [random.randint(1, size) for _ in range(3)])
+    in_sequence = iter(parts6)
+    for index in range(3):
+        for flow in (3, 4, 5):
+            env.send(held[flow][index][1])
+            env.send(next(in_sequence)[1])
+    for _, beats in in_sequence:
+        env.send(beats)
+    await env.wait_idle()
+    assert env.model.counts["HELD_SEGMENTS"] == 9
+    assert len(env.stub.entries) == 3
+
+    # The missing segments fill every hole, and the held ones follow in order
+    for flow in (5, 3, 4):
+        seq, gap = missing[flow]
+        env.send(segment(build, text(random, gap), flow=flow, seq=seq))
+        env.send(segment(build, text(random, size), flow=flow, seq=ends[flow]))
+        ends[flow] = (ends[flow] + size) & 0xFFFFFFFF
+    await env.drain()
+    env.check()
+    # The segment right behind each fill is decided after it and joins
+    counts = env.model.counts
+    joins = [request["op"] for request in env.model.holds].count(1)
+    assert joins == 3
+    assert counts["RELEASED_SEGMENTS"] == 12 and counts["FLUSHED_SEGMENTS"] == 0
+    assert counts["SEQUENCE_GAPS"] == 0
+    released = [start for start in env.model.starts if start["held"]]
+    assert len(released) == 12 and all(start["carried"] > 0 for start in released)
+
+
+@cocotb.test()
+async def hold_and_refuse_decisions(dut):
+    """Hold new and append, second hole, window, room and entry limits."""
+    env = await started(dut, 40000, valid_rate=0.9)
+    build = env.build
+    random = env.random
+    reassembly_on(env, hold_window=500)
+    seqs = {}
+
+    def send(flow, offset, length):
+        seq = (seqs[flow] + offset) & 0xFFFFFFFF
+        env.send(segment(build, text(random, length), flow=flow, seq=seq))
+        return (seq + length) & 0xFFFFFFFF
+
+    for flow in range(1, 8):
+        start = random.getrandbits(32)
+        env.send(segment(build, text(random, 30), flow=flow, seq=start))
+        seqs[flow] = (start + 30) & 0xFFFFFFFF
+    await env.wait_idle()
+
+    # Flow 1: held, appended, then a second hole refuse-joins and flushes
+    end = send(1, 40, 20)
+    env.send(segment(build, text(random, 25), flow=1, seq=end))
+    env.send(segment(build, text(random, 10), flow=1, seq=(end + 25 + 7) & 0xFFFFFFFF))
+    await env.wait_idle()
+
+    # Flow 2: ahead beyond the window with a hole refuse-joins; flow 3 with
+    # nothing held is scanned as with reassembly off
+    send(2, 10, 50)
+    send(2, 5000, 10)
+    send(3, 5000, 10)
+    await env.wait_idle()
+
+    # Flow 6: a scanned segment runs past the held start and flushes it
+    send(6, 10, 15)
+    send(6, 0, 30)
+    await env.wait_idle()
+
+    # No room: flow 4 is refused and restarted, flow 5's contiguous segment
+    # is refused and joins a flush of what it held
+    env.settings.room_new = False
+    send(4, 60, 40)
+    await env.wait_idle()
+    env.settings.room_new = True
+    end = send(5, 3, 12)
+    await env.wait_idle()
+    env.settings.room_append = False
+    env.send(segment(build, text(random, 12), flow=5, seq=end))
+    await env.wait_idle()
+    env.settings.room_append = True
+
+    # Every hole entry taken: the next flow is refused
+    base = 8
+    for index in range(build.hole_entries):
+        flow = base + index
+        env.send(segment(build, text(random, 8), flow=flow, seq=100))
+        env.send(segment(build, text(random, 8), flow=flow, seq=120))
+    env.send(segment(build, text(random, 8), flow=7, seq=seqs[7]))
+    seqs[7] = (seqs[7] + 8) & 0xFFFFFFFF
+    await env.wait_idle()
+    assert len(env.stub.entries) == build.hole_entries
+    send(7, 9, 4)
+    await env.wait_idle()
+
+    # Holes filled, so the entries come back
+    for index in range(build.hole_entries):
+        env.send(segment(build, text(random, 12), flow=base + index, seq=108))
+    await env.drain()
+    env.check()
+    counts = env.model.counts
+    ops = [request["op"] for request in env.model.holds]
+    assert ops.count(2) == 3, f"refuse-joins {ops}"
+    assert counts["REFUSED_HOLDS"] == 5, counts
+    assert counts["FLUSHED_SEGMENTS"] == 8 and counts["RELEASED_SEGMENTS"] == build.hole_entries
+    assert [request["fill"] for request in env.model.release_requests].count(0) == 1
+
+
+@cocotb.test()
+async def behind_and_zero_byte_rows(dut):
+    """Duplicates, keepalives and overlaps leave the context where it was."""
+    env = await started(dut, 20000)
+    build = env.build
+    random = env.random
+    reassembly_on(env, hold_window=1000)
+    flow = 9
+    seq = 5000
+    env.send(segment(build, text(random, 100), flow=flow, seq=seq))
+    seq += 100
+
+    # Behind, ending at or before the expected sequence: unchanged
+    env.send(segment(build, text(random, 40), flow=flow, seq=seq - 60))
+    env.send(segment(build, text(random, 60), flow=flow, seq=seq - 60))
+    # Zero bytes off sequence: unchanged
+    env.send(segment(build, b"", flow=flow, seq=seq - 1))
+    env.send(segment(build, b"", flow=flow, seq=seq + 77))
+    # In sequence again, with the carried bytes
+    env.send(segment(build, text(random, 50), flow=flow, seq=seq))
+    seq += 50
+    # Behind and ending after the expected sequence: started at its end
+    env.send(segment(build, text(random, 80), flow=flow, seq=seq - 30))
+    seq += 50
+    env.send(segment(build, text(random, 20), flow=flow, seq=seq))
+    seq += 20
+    # Behind by more than the window: as with reassembly off
+    env.send(segment(build, text(random, 20), flow=flow, seq=seq - 4000))
+    seq -= 3980
+    env.send(segment(build, text(random, 20), flow=flow, seq=seq))
+    await env.drain()
+    env.check()
+    starts = env.model.starts
+    assert [start["gap"] for start in starts] == [0, 1, 1, 1, 1, 0, 1, 0, 1, 0]
+    assert starts[5]["carried"] == 63 and starts[7]["carried"] == 63
+    assert starts[9]["carried"] == 20
+    assert not env.model.holds
+
+
+@cocotb.test()
+async def released_beats_through_arbiter(dut):
+    """Releases win the packet boundary, take the map in force, and carry
+    the oversize flag; a segment decided behind its trigger joins."""
+    env = await started(dut, 60000, valid_rate=1.0, credit_rate=1.0, report_beat_rate=0.0)
+    build = env.build
+    random = env.random
+    size = build.beat_bytes
+    reassembly_on(env)
+
+    # Flow 2 holds an oversize segment and a short one after it
+    env.send(segment(build, text(random, 50), flow=2, seq=0))
+    big = text(random, build.largest_packet + 2 * size + 3)
+    env.send(segment(build, big, flow=2, seq=70))
+    env.send(segment(build, text(random, 30), flow=2, seq=70 + len(big)))
+    await env.wait_idle()
+    env.generation = 77
+    env.filter_map = random.getrandbits(build.filter_bits * build.classes)
+
+    # The fill, then at once a segment of the same flow (joins) and
+    # traffic of other flows that waits for the release
+    env.send(segment(build, text(random, 20), flow=2, seq=50))
+    env.send(segment(build, text(random, 7), flow=2, seq=70 + len(big) + 30))
+    for index in range(20):
+        env.send(segment(build, text(random, random.randint(1, 3 * size)), flow=20 + index % 3,
+                         seq=0, stream=index % 2 == 0))
+    await env.drain()
+    env.check()
+    counts = env.model.counts
+    assert counts["OVERSIZE_PACKETS"] == 1
+    assert counts["RELEASED_SEGMENTS"] == 3, counts
+    assert [request["op"] for request in env.model.holds] == [0, 0, 1]
+    released = [index for index, start in enumerate(env.model.starts) if start["held"]]
+    assert env.model.ends[released[0]]["oversize"] == 1
+    assert env.model.starts[released[1]]["carried"] == 0
+    assert all(env.model.starts[index]["generation"] == 77 for index in released)
+    assert env.waited_for_release > 0
+
+
+@cocotb.test()
+async def reordered_traffic(dut):
+    """Flows whose segments arrive locally out of order, with stalls."""
+    env = await started(dut, 80000, valid_rate=0.8, credit_rate=0.6, release_delay=(2, 100),
+                        report_beat_rate=0.03)
+    build = env.build
+    random = env.random
+    reassembly_on(env, hold_window=4000)
+    flows = {flow: random.getrandbits(32) for flow in (1, 2, 3, 4, 5, 6)}
+    pending = []
+    for _ in range(120):
+        flow = random.choice(list(flows))
+        length = random.choice((0, 1, 7, 40, 64, 100, 3 * build.beat_bytes))
+        pending.append(segment(build, text(random, length), flow=flow, seq=flows[flow]))
+        flows[flow] = (flows[flow] + length) & 0xFFFFFFFF
+    for index in range(0, len(pending) - 3, 3):
+        if random.random() < 0.5:
+            pending[index], pending[index + 2] = pending[index + 2], pending[index]
+    for beats in pending:
+        env.send(beats)
+    await env.drain()
+    env.check()
+    assert env.model.counts["HELD_SEGMENTS"] > 0
