@@ -33,6 +33,9 @@
 #define DMSN_SNAPSHOT              0x054u
 #define DMSN_VERSION               0x058u
 #define DMSN_KEY_STATUS            0x05Cu
+#define DMSN_HOLD_WINDOW           0x060u
+#define DMSN_HOLD_LIMIT            0x064u
+#define DMSN_REASSEMBLY_STATUS     0x068u
 #define DMSN_COUNTERS              0x100u
 #define DMSN_KEY_A                 0x200u
 #define DMSN_KEY_B                 0x280u
@@ -46,7 +49,7 @@
 #define DMSN_KEY_HI(bank, d)       ((bank) + 8u * (d) + 4u)
 
 #define DMSN_ID_VALUE              0x444D534Eu
-#define DMSN_VERSION_VALUE         0x00000101u
+#define DMSN_VERSION_VALUE         0x00000102u
 
 /* ========================================================================== */
 /* Register fields                                                            */
@@ -65,6 +68,7 @@
 #define DMSN_CTRL_FIRST_MATCH            0x00000002u
 #define DMSN_CTRL_ENGINE_ENABLE          0x00000004u
 #define DMSN_CTRL_ENGINE_RESTART         0x00000008u
+#define DMSN_CTRL_REASSEMBLY             0x00000010u
 #define DMSN_CTRL_RESET                  0x00000001u
 
 /* STATUS */
@@ -113,6 +117,19 @@
 #define DMSN_KEY_LOWER_BIT(r, c)         ((r) * ((r) - 1u) / 2u + (c))
 #define DMSN_KEY_UPPER_BIT(r, c)         ((c) * ((c) - 1u) / 2u + (r))
 
+/* HOLD_WINDOW in sequence numbers, HOLD_LIMIT in cycles */
+#define DMSN_HOLD_WINDOW_MASK            0x7FFFFFFFu
+#define DMSN_HOLD_WINDOW_RESET           0x0000FFFFu
+#define DMSN_HOLD_LIMIT_RESET            4096u
+
+/* REASSEMBLY_STATUS: held lines, descriptors and hole entries in use */
+#define DMSN_REASSEMBLY_LINES_SHIFT        0u
+#define DMSN_REASSEMBLY_LINES_MASK         0x0000FFFFu
+#define DMSN_REASSEMBLY_DESCRIPTORS_SHIFT  16u
+#define DMSN_REASSEMBLY_DESCRIPTORS_MASK   0x01FF0000u
+#define DMSN_REASSEMBLY_ENTRIES_SHIFT      25u
+#define DMSN_REASSEMBLY_ENTRIES_MASK       0xFE000000u
+
 /* ========================================================================== */
 /* Interrupt causes (INT_STATUS and INT_ENABLE bits)                          */
 /* ========================================================================== */
@@ -148,7 +165,24 @@
 #define DMSN_COUNT_DESCRIPTORS_DONE      17u
 #define DMSN_COUNT_DESCRIPTORS_FAILED    18u
 #define DMSN_COUNT_INPUT_STALLS          19u
-#define DMSN_COUNTERS_USED               20u
+#define DMSN_COUNT_HELD_SEGMENTS         20u
+#define DMSN_COUNT_RELEASED_SEGMENTS     21u
+#define DMSN_COUNT_FLUSHED_SEGMENTS      22u
+#define DMSN_COUNT_REFUSED_HOLDS         23u
+#define DMSN_COUNTERS_USED               24u
+
+/* ========================================================================== */
+/* Report header, first 32-bit word                                           */
+/* ========================================================================== */
+
+#define DMSN_REPORT_COUNT_MASK           0x0000001Fu
+#define DMSN_REPORT_OVERFLOW             0x00000100u
+#define DMSN_REPORT_GAP                  0x00000200u
+#define DMSN_REPORT_SCAN_ERROR           0x00000400u
+#define DMSN_REPORT_OVERSIZE             0x00000800u
+#define DMSN_REPORT_HELD                 0x00001000u
+#define DMSN_REPORT_LENGTH_SHIFT         16u
+#define DMSN_REPORT_LENGTH_MASK          0x3FFF0000u
 
 /* ========================================================================== */
 /* Command descriptor                                                         */

@@ -104,6 +104,7 @@ module dmsn_top
   logic           regs_command_restart;
   engine_status_t command_regs_status;
   gen_t           release_regs_oldest_gen;
+  reassembly_status_t reassembly_regs_status;
 
   // Counters and interrupt causes
   counter_steps_t ingress_counts;
@@ -147,6 +148,26 @@ module dmsn_top
   logic           ingress_history_end_valid;
   tag_t           ingress_history_end_tag;
   packet_end_t    ingress_history_end_info;
+
+  // Ingress and the reassembly buffer
+  logic           ingress_reassembly_lookup_valid;
+  logic [FLOW_BITS-1:0] ingress_reassembly_lookup_flow;
+  logic           reassembly_ingress_found;
+  hole_t          reassembly_ingress_entry;
+  hole_view_t     reassembly_ingress_hole;
+  logic           reassembly_ingress_room_new;
+  logic           reassembly_ingress_room_append;
+  logic           ingress_reassembly_hold_valid;
+  hold_request_t  ingress_reassembly_hold;
+  logic           ingress_reassembly_write_valid;
+  held_beat_t     ingress_reassembly_write;
+  logic           ingress_reassembly_release_valid;
+  release_request_t ingress_reassembly_release;
+  logic           ingress_reassembly_quiet;
+  logic           reassembly_ingress_release_pending;
+  logic           reassembly_ingress_release_valid;
+  release_beat_t  reassembly_ingress_release_beat;
+  logic           ingress_reassembly_release_ready;
 
   // Release to ingress
   logic           release_ingress_tag_free;
@@ -243,41 +264,86 @@ module dmsn_top
   // ==========================================================================
 
   dmsn_ingress u_ingress (
-      .clk                              (clk),
-      .rst_n                            (reset_n),
-      .s_axis_tdata                     (s_axis_tdata),
-      .s_axis_tkeep                     (s_axis_tkeep),
-      .s_axis_tlast                     (s_axis_tlast),
-      .s_axis_tuser                     (s_axis_tuser),
-      .s_axis_tvalid                    (s_axis_tvalid),
-      .s_axis_tready                    (s_axis_tready),
-      .init_done                        (init_done),
-      .ingress_init_done                (ingress_init_done),
-      .regs_ingress_scan_enable         (regs_config.scan_enable),
-      .regs_ingress_first_match         (regs_config.first_match_mode),
-      .command_ingress_generation       (command_ingress_generation),
-      .command_ingress_map              (command_ingress_map),
-      .ingress_command_map_active       (ingress_command_map_active),
-      .ingress_window_valid             (ingress_window_valid),
-      .ingress_window_beat              (ingress_window_beat),
-      .collector_ingress_credit         (collector_ingress_credit),
-      .ingress_history_tail_valid       (ingress_history_tail_valid),
-      .ingress_history_tail_line        (ingress_history_tail_line),
-      .ingress_history_tail_data        (ingress_history_tail_data),
-      .ingress_history_write_valid      (ingress_history_write_valid),
-      .ingress_history_write            (ingress_history_write),
-      .ingress_history_start_valid      (ingress_history_start_valid),
-      .ingress_history_start_tag        (ingress_history_start_tag),
-      .ingress_history_start_info       (ingress_history_start_info),
-      .ingress_history_end_valid        (ingress_history_end_valid),
-      .ingress_history_end_tag          (ingress_history_end_tag),
-      .ingress_history_end_info         (ingress_history_end_info),
-      .release_ingress_tag_free         (release_ingress_tag_free),
-      .release_ingress_lines_free_valid (release_ingress_lines_free_valid),
-      .release_ingress_lines_free_count (release_ingress_lines_free_count),
-      .release_ingress_report_beat      (release_ingress_report_beat),
-      .ingress_counts                   (ingress_counts),
-      .ingress_causes                   (ingress_causes)
+      .clk                                (clk),
+      .rst_n                              (reset_n),
+      .s_axis_tdata                       (s_axis_tdata),
+      .s_axis_tkeep                       (s_axis_tkeep),
+      .s_axis_tlast                       (s_axis_tlast),
+      .s_axis_tuser                       (s_axis_tuser),
+      .s_axis_tvalid                      (s_axis_tvalid),
+      .s_axis_tready                      (s_axis_tready),
+      .init_done                          (init_done),
+      .ingress_init_done                  (ingress_init_done),
+      .regs_ingress_scan_enable           (regs_config.scan_enable),
+      .regs_ingress_first_match           (regs_config.first_match_mode),
+      .command_ingress_generation         (command_ingress_generation),
+      .command_ingress_map                (command_ingress_map),
+      .ingress_command_map_active         (ingress_command_map_active),
+      .regs_ingress_reassembly_enable     (regs_config.reassembly_enable),
+      .regs_ingress_hold_window           (regs_config.hold_window),
+      .ingress_window_valid               (ingress_window_valid),
+      .ingress_window_beat                (ingress_window_beat),
+      .collector_ingress_credit           (collector_ingress_credit),
+      .ingress_history_tail_valid         (ingress_history_tail_valid),
+      .ingress_history_tail_line          (ingress_history_tail_line),
+      .ingress_history_tail_data          (ingress_history_tail_data),
+      .ingress_history_write_valid        (ingress_history_write_valid),
+      .ingress_history_write              (ingress_history_write),
+      .ingress_history_start_valid        (ingress_history_start_valid),
+      .ingress_history_start_tag          (ingress_history_start_tag),
+      .ingress_history_start_info         (ingress_history_start_info),
+      .ingress_history_end_valid          (ingress_history_end_valid),
+      .ingress_history_end_tag            (ingress_history_end_tag),
+      .ingress_history_end_info           (ingress_history_end_info),
+      .ingress_reassembly_lookup_valid    (ingress_reassembly_lookup_valid),
+      .ingress_reassembly_lookup_flow     (ingress_reassembly_lookup_flow),
+      .reassembly_ingress_found           (reassembly_ingress_found),
+      .reassembly_ingress_entry           (reassembly_ingress_entry),
+      .reassembly_ingress_hole            (reassembly_ingress_hole),
+      .reassembly_ingress_room_new        (reassembly_ingress_room_new),
+      .reassembly_ingress_room_append     (reassembly_ingress_room_append),
+      .ingress_reassembly_hold_valid      (ingress_reassembly_hold_valid),
+      .ingress_reassembly_hold            (ingress_reassembly_hold),
+      .ingress_reassembly_write_valid     (ingress_reassembly_write_valid),
+      .ingress_reassembly_write           (ingress_reassembly_write),
+      .ingress_reassembly_release_valid   (ingress_reassembly_release_valid),
+      .ingress_reassembly_release         (ingress_reassembly_release),
+      .ingress_reassembly_quiet           (ingress_reassembly_quiet),
+      .reassembly_ingress_release_pending (reassembly_ingress_release_pending),
+      .reassembly_ingress_release_valid   (reassembly_ingress_release_valid),
+      .reassembly_ingress_release_beat    (reassembly_ingress_release_beat),
+      .ingress_reassembly_release_ready   (ingress_reassembly_release_ready),
+      .release_ingress_tag_free           (release_ingress_tag_free),
+      .release_ingress_lines_free_valid   (release_ingress_lines_free_valid),
+      .release_ingress_lines_free_count   (release_ingress_lines_free_count),
+      .release_ingress_report_beat        (release_ingress_report_beat),
+      .ingress_counts                     (ingress_counts),
+      .ingress_causes                     (ingress_causes)
+  );
+
+  dmsn_reassembly u_reassembly (
+      .clk                                (clk),
+      .rst_n                              (reset_n),
+      .regs_config                        (regs_config),
+      .ingress_reassembly_lookup_valid    (ingress_reassembly_lookup_valid),
+      .ingress_reassembly_lookup_flow     (ingress_reassembly_lookup_flow),
+      .reassembly_ingress_found           (reassembly_ingress_found),
+      .reassembly_ingress_entry           (reassembly_ingress_entry),
+      .reassembly_ingress_hole            (reassembly_ingress_hole),
+      .reassembly_ingress_room_new        (reassembly_ingress_room_new),
+      .reassembly_ingress_room_append     (reassembly_ingress_room_append),
+      .ingress_reassembly_hold_valid      (ingress_reassembly_hold_valid),
+      .ingress_reassembly_hold            (ingress_reassembly_hold),
+      .ingress_reassembly_write_valid     (ingress_reassembly_write_valid),
+      .ingress_reassembly_write           (ingress_reassembly_write),
+      .ingress_reassembly_release_valid   (ingress_reassembly_release_valid),
+      .ingress_reassembly_release         (ingress_reassembly_release),
+      .ingress_reassembly_quiet           (ingress_reassembly_quiet),
+      .reassembly_ingress_release_pending (reassembly_ingress_release_pending),
+      .reassembly_ingress_release_valid   (reassembly_ingress_release_valid),
+      .reassembly_ingress_release_beat    (reassembly_ingress_release_beat),
+      .ingress_reassembly_release_ready   (ingress_reassembly_release_ready),
+      .reassembly_regs_status             (reassembly_regs_status)
   );
 
   dmsn_window u_window (
@@ -588,6 +654,7 @@ module dmsn_top
       .bloom_regs_family       (bloom_family),
       .bloom_regs_holds        (bloom_holds),
       .release_regs_oldest_gen (release_regs_oldest_gen),
+      .reassembly_regs_status  (reassembly_regs_status),
       .counts                  (all_counts),
       .causes                  (all_causes),
       .irq                     (irq)

@@ -150,6 +150,7 @@ module dmsn_egress
   gen_t                           generation_q;
   logic                           first_match_q;
   logic                           gap_q;
+  logic                           held_q;
   tuser_in_t                      user_q;
   logic                           capture;
   logic                           take_end;
@@ -192,6 +193,7 @@ module dmsn_egress
       generation_q  <= history_release_info.info.generation;
       first_match_q <= history_release_info.info.first_match_mode;
       gap_q         <= history_release_info.info.gap;
+      held_q        <= history_release_info.info.held;
       user_q        <= history_release_info.info.user;
     end
   end
@@ -346,7 +348,8 @@ module dmsn_egress
       header_q <= {
         2'b00,
         length_q,
-        4'b0000,
+        3'b000,
+        held_q,
         oversize_q,
         reorder_egress_report_scan_error,
         gap_q,

@@ -5,25 +5,37 @@
 module dmsn_top_checker
   import dmsn_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       reset_n,
-    input logic                       init_done,
-    input logic                       in_packet,
-    input logic                       ingress_window_valid,
-    input logic                       window_hash_valid,
-    input logic                       hash_bloom_valid,
-    input logic                       bloom_collector_valid,
-    input logic                       m_axis_tvalid,
-    input logic                       engine_fetch_pop,
-    input logic           [      7:0] descriptor_opcode,
-    input counter_steps_t             command_counts,
-    input engine_status_t             command_regs_status,
-    input filter_map_t                ingress_command_map_active,
-    input logic           [FILLS-1:0] fill_valid_q,
-    input logic           [FILLS-1:0] fill_stale_q,
-    input logic                       rebuilding,
-    input logic                       key_flush
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                reset_n,
+    input logic                                init_done,
+    input logic                                in_packet,
+    input logic                                ingress_window_valid,
+    input logic                                window_hash_valid,
+    input logic                                hash_bloom_valid,
+    input logic                                bloom_collector_valid,
+    input logic                                m_axis_tvalid,
+    input logic                                engine_fetch_pop,
+    input logic           [               7:0] descriptor_opcode,
+    input counter_steps_t                      command_counts,
+    input engine_status_t                      command_regs_status,
+    input filter_map_t                         ingress_command_map_active,
+    input logic           [         FILLS-1:0] fill_valid_q,
+    input logic           [         FILLS-1:0] fill_stale_q,
+    input logic                                rebuilding,
+    input logic                                key_flush,
+    input logic                                s_axis_tvalid,
+    input logic                                s_axis_tready,
+    input logic                                s_axis_tlast,
+    input logic                                release_valid,
+    input logic                                release_ready,
+    input logic                                release_last,
+    input logic                                hold_valid,
+    input logic                                start_valid,
+    input logic           [     BEAT_BITS-1:0] m_axis_tdata,
+    input logic                                m_axis_tready,
+    input logic                                m_axis_tlast,
+    input logic           [TUSER_OUT_BITS-1:0] m_axis_tuser
 );
 
   // ==========================================================================
@@ -93,6 +105,116 @@ module dmsn_top_checker
   reset_during_rebuild :
   cover property (@(posedge clk) reset_n && init_done && rebuilding && in_packet ##1 !rst_n);
 
+  // ==========================================================================
+  // Held reports
+  // ==========================================================================
+
+  // Every packet is followed from its first beat at acceptance to its report
+  // by one source bit (1 for a released segment). Ingress keeps packet order,
+  // so a first beat is decided at stage 3 (held, no report) or starts its
+  // report at stage 4, oldest first, and reports leave in the same order.
+  localparam int UNDECIDED_DEPTH = 8;
+  localparam int UNDECIDED_BITS = $clog2(UNDECIDED_DEPTH + 1);
+  localparam int UNDECIDED_INDEX_BITS = $clog2(UNDECIDED_DEPTH);
+  localparam int HEADER_HELD = 12;
+  localparam logic [UNDECIDED_BITS-1:0] UNDECIDED_FULL = UNDECIDED_BITS'(UNDECIDED_DEPTH);
+
+  logic [UNDECIDED_DEPTH-1:0] undecided_q;
+  logic [ UNDECIDED_BITS-1:0] undecided_count_q;
+  logic [           TAGS-1:0] reported_q;
+  logic [       TAG_BITS-1:0] report_read_q;
+  logic [       TAG_BITS-1:0] report_write_q;
+  logic [         TAG_BITS:0] report_count_q;
+  logic                       port_in_packet_q;
+  logic                       released_in_packet_q;
+  logic                       in_report_q;
+  logic                       port_first;
+  logic                       released_first;
+  logic [ UNDECIDED_BITS-1:0] decided;
+  logic [ UNDECIDED_BITS-1:0] kept;
+  logic                       started_source;
+  logic                       held_source;
+  logic                       report_sent;
+  logic                       header_beat;
+  logic                       report_done;
+
+  assign port_first = s_axis_tvalid && s_axis_tready && !port_in_packet_q;
+  assign released_first = release_valid && release_ready && !released_in_packet_q;
+  assign decided = UNDECIDED_BITS'(start_valid) + UNDECIDED_BITS'(hold_valid);
+  assign kept = undecided_count_q - decided;
+  assign started_source = undecided_q[0];
+  assign held_source = start_valid ? undecided_q[1] : undecided_q[0];
+  assign report_sent = m_axis_tvalid && m_axis_tready && m_axis_tuser[TUSER_OUT_BITS-1];
+  assign header_beat = report_sent && !in_report_q;
+  assign report_done = report_sent && m_axis_tlast;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      port_in_packet_q     <= 1'b0;
+      released_in_packet_q <= 1'b0;
+      in_report_q          <= 1'b0;
+      undecided_q          <= '0;
+      undecided_count_q    <= '0;
+      reported_q           <= '0;
+      report_read_q        <= '0;
+      report_write_q       <= '0;
+      report_count_q       <= '0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        port_in_packet_q <= !s_axis_tlast;
+      end
+      if (release_valid && release_ready) begin
+        released_in_packet_q <= !release_last;
+      end
+      if (report_sent) begin
+        in_report_q <= !m_axis_tlast;
+      end
+
+      undecided_q <= undecided_q >> decided;
+      if (port_first || released_first) begin
+        undecided_q[UNDECIDED_INDEX_BITS'(kept)] <= released_first;
+      end
+      undecided_count_q <= kept + UNDECIDED_BITS'(port_first || released_first);
+
+      if (start_valid) begin
+        reported_q[report_write_q] <= started_source;
+        report_write_q <= report_write_q + 1'b1;
+      end
+      if (report_done) begin
+        report_read_q <= report_read_q + 1'b1;
+      end
+      if (start_valid != report_done) begin
+        report_count_q <= start_valid ? report_count_q + 1'b1 : report_count_q - 1'b1;
+      end
+    end
+  end
+
+  undecided_in_order :
+  assert property (@(posedge clk) disable iff (!reset_n)
+    (undecided_count_q >= decided) && (kept < UNDECIDED_FULL));
+
+  released_never_held :
+  assert property (@(posedge clk) disable iff (!reset_n) hold_valid |-> !held_source);
+
+  report_has_packet :
+  assert property (@(posedge clk) disable iff (!reset_n) header_beat |-> report_count_q != '0);
+
+  held_report_was_released :
+  assert property (@(posedge clk) disable iff (!reset_n)
+    header_beat && m_axis_tdata[HEADER_HELD] |-> reported_q[report_read_q]);
+
+  released_report_is_held :
+  assert property (@(posedge clk) disable iff (!reset_n)
+    header_beat && reported_q[report_read_q] |-> m_axis_tdata[HEADER_HELD]);
+
+  cover_top_held_report :
+  cover property (@(posedge clk) disable iff (!reset_n) header_beat && m_axis_tdata[HEADER_HELD]);
+
+  // A released segment taken while port input waits at a packet boundary
+  cover_top_release_ahead_of_input :
+  cover property (@(posedge clk) disable iff (!reset_n)
+    released_first && s_axis_tvalid && !port_in_packet_q);
+
 endmodule
 
 bind dmsn_top dmsn_top_checker u_top_checker (
@@ -114,5 +236,17 @@ bind dmsn_top dmsn_top_checker u_top_checker (
     .fill_valid_q              (u_cache.fill_valid_q),
     .fill_stale_q              (u_cache.fill_stale_q),
     .rebuilding                (u_command.rebuilding_q),
-    .key_flush                 (regs_command_key_flush)
+    .key_flush                 (regs_command_key_flush),
+    .s_axis_tvalid             (s_axis_tvalid),
+    .s_axis_tready             (s_axis_tready),
+    .s_axis_tlast              (s_axis_tlast),
+    .release_valid             (reassembly_ingress_release_valid),
+    .release_ready             (ingress_reassembly_release_ready),
+    .release_last              (reassembly_ingress_release_beat.last),
+    .hold_valid                (ingress_reassembly_hold_valid),
+    .start_valid               (ingress_history_start_valid),
+    .m_axis_tdata              (m_axis_tdata),
+    .m_axis_tready             (m_axis_tready),
+    .m_axis_tlast              (m_axis_tlast),
+    .m_axis_tuser              (m_axis_tuser)
 );

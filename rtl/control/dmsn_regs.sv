@@ -5,40 +5,41 @@
 module dmsn_regs
   import dmsn_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic           [AXIL_ADDR_BITS-1:0] s_axil_awaddr,
-    input  logic           [               2:0] s_axil_awprot,
-    input  logic                                s_axil_awvalid,
-    output logic                                s_axil_awready,
-    input  logic           [AXIL_DATA_BITS-1:0] s_axil_wdata,
-    input  logic           [               3:0] s_axil_wstrb,
-    input  logic                                s_axil_wvalid,
-    output logic                                s_axil_wready,
-    output logic           [               1:0] s_axil_bresp,
-    output logic                                s_axil_bvalid,
-    input  logic                                s_axil_bready,
-    input  logic           [AXIL_ADDR_BITS-1:0] s_axil_araddr,
-    input  logic           [               2:0] s_axil_arprot,
-    input  logic                                s_axil_arvalid,
-    output logic                                s_axil_arready,
-    output logic           [AXIL_DATA_BITS-1:0] s_axil_rdata,
-    output logic           [               1:0] s_axil_rresp,
-    output logic                                s_axil_rvalid,
-    input  logic                                s_axil_rready,
-    input  logic                                init_done,
-    output config_t                             regs_config,
-    output logic                                regs_command_restart,
-    input  engine_status_t                      command_regs_status,
-    output key_banks_t                          regs_key,
-    output logic                                regs_command_key_flush,
-    input  bank_flags_t                         command_regs_key_claim,
-    input  filter_flags_t                       bloom_regs_family,
-    input  filter_flags_t                       bloom_regs_holds,
-    input  gen_t                                release_regs_oldest_gen,
-    input  counter_steps_t                      counts,
-    input  causes_t                             causes,
-    output logic                                irq
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic               [AXIL_ADDR_BITS-1:0] s_axil_awaddr,
+    input  logic               [               2:0] s_axil_awprot,
+    input  logic                                    s_axil_awvalid,
+    output logic                                    s_axil_awready,
+    input  logic               [AXIL_DATA_BITS-1:0] s_axil_wdata,
+    input  logic               [               3:0] s_axil_wstrb,
+    input  logic                                    s_axil_wvalid,
+    output logic                                    s_axil_wready,
+    output logic               [               1:0] s_axil_bresp,
+    output logic                                    s_axil_bvalid,
+    input  logic                                    s_axil_bready,
+    input  logic               [AXIL_ADDR_BITS-1:0] s_axil_araddr,
+    input  logic               [               2:0] s_axil_arprot,
+    input  logic                                    s_axil_arvalid,
+    output logic                                    s_axil_arready,
+    output logic               [AXIL_DATA_BITS-1:0] s_axil_rdata,
+    output logic               [               1:0] s_axil_rresp,
+    output logic                                    s_axil_rvalid,
+    input  logic                                    s_axil_rready,
+    input  logic                                    init_done,
+    output config_t                                 regs_config,
+    output logic                                    regs_command_restart,
+    input  engine_status_t                          command_regs_status,
+    output key_banks_t                              regs_key,
+    output logic                                    regs_command_key_flush,
+    input  bank_flags_t                             command_regs_key_claim,
+    input  filter_flags_t                           bloom_regs_family,
+    input  filter_flags_t                           bloom_regs_holds,
+    input  gen_t                                    release_regs_oldest_gen,
+    input  reassembly_status_t                      reassembly_regs_status,
+    input  counter_steps_t                          counts,
+    input  causes_t                                 causes,
+    output logic                                    irq
 );
 
   typedef logic [AXIL_DATA_BITS-1:0] word_t;
@@ -71,6 +72,9 @@ module dmsn_regs
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_SNAPSHOT = 12'h054;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_VERSION = 12'h058;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEY_STATUS = 12'h05c;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_HOLD_WINDOW = 12'h060;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_HOLD_LIMIT = 12'h064;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_REASSEMBLY_STATUS = 12'h068;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS = 12'h100;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEYS = 12'h200;
 
@@ -87,6 +91,13 @@ module dmsn_regs
   localparam int CTRL_FIRST_MATCH = 1;
   localparam int CTRL_ENGINE_ENABLE = 2;
   localparam int CTRL_ENGINE_RESTART = 3;
+  localparam int CTRL_REASSEMBLY = 4;
+  localparam word_t CTRL_WRITABLE = 32'h17;
+  localparam word_t CTRL_RESET = 32'h1;
+
+  localparam int HOLD_WINDOW_BITS = 31;
+  localparam logic [HOLD_WINDOW_BITS-1:0] HOLD_WINDOW_RESET = 31'h0000_ffff;
+  localparam word_t HOLD_LIMIT_RESET = 32'd4096;
 
   localparam int KEY_STATUS_IN_USE = 0;
   localparam int KEY_STATUS_FAMILY = 4;
@@ -184,25 +195,27 @@ module dmsn_regs
   // Stored registers
   // ==========================================================================
 
-  word_t                       ctrl_q;
-  logic                        restart_q;
-  logic                        snapshot_q;
-  causes_t                     int_status_q;
-  causes_t                     int_enable_q;
-  logic    [AXI_ADDR_BITS-1:0] table_base_q;
-  logic    [AXI_ADDR_BITS-1:0] ring_base_q;
-  logic    [              4:0] ring_size_q;
-  logic    [             15:0] ring_producer_q;
-  logic    [              7:0] chain_limit_q;
-  gen_t                        drain_gen_q;
-  causes_t                     causes_q;
-  causes_t                     status_clear;
-  logic                        drain_reached_q;
-  word_t                       write_merged;
-  logic                        write_counter;
-  logic                        write_key;
-  logic                        write_key_bank;
-  logic    [     FAMILIES-1:0] bank_in_use;
+  word_t                          ctrl_q;
+  logic                           restart_q;
+  logic                           snapshot_q;
+  causes_t                        int_status_q;
+  causes_t                        int_enable_q;
+  logic    [   AXI_ADDR_BITS-1:0] table_base_q;
+  logic    [   AXI_ADDR_BITS-1:0] ring_base_q;
+  logic    [                 4:0] ring_size_q;
+  logic    [                15:0] ring_producer_q;
+  logic    [                 7:0] chain_limit_q;
+  gen_t                           drain_gen_q;
+  logic    [HOLD_WINDOW_BITS-1:0] hold_window_q;
+  word_t                          hold_limit_q;
+  causes_t                        causes_q;
+  causes_t                        status_clear;
+  logic                           drain_reached_q;
+  word_t                          write_merged;
+  logic                           write_counter;
+  logic                           write_key;
+  logic                           write_key_bank;
+  logic    [        FAMILIES-1:0] bank_in_use;
 
   assign write_counter = (write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_COUNTERS[AXIL_ADDR_BITS-1:8])
                       && (write_address_q[7:3] < COUNTER_WORDS);
@@ -216,7 +229,8 @@ module dmsn_regs
       ADDRESS_RING_BASE_HI, ADDRESS_RING_SIZE, ADDRESS_RING_PRODUCER, ADDRESS_RING_CONSUMER,
       ADDRESS_CHAIN_LIMIT, ADDRESS_DRAIN_GEN_LO, ADDRESS_DRAIN_GEN_HI, ADDRESS_CUR_GEN_LO,
       ADDRESS_CUR_GEN_HI, ADDRESS_OLDEST_GEN_LO, ADDRESS_OLDEST_GEN_HI, ADDRESS_FILTER_MAP,
-      ADDRESS_SNAPSHOT, ADDRESS_VERSION, ADDRESS_KEY_STATUS:
+      ADDRESS_SNAPSHOT, ADDRESS_VERSION, ADDRESS_KEY_STATUS, ADDRESS_HOLD_WINDOW,
+      ADDRESS_HOLD_LIMIT, ADDRESS_REASSEMBLY_STATUS:
       write_known = 1'b1;
       default: write_known = write_counter || write_key;
     endcase
@@ -239,6 +253,9 @@ module dmsn_regs
       write_merged = merge(word_t'(chain_limit_q), write_data_q, write_strobe_q);
       ADDRESS_DRAIN_GEN_LO: write_merged = merge(drain_gen_q[31:0], write_data_q, write_strobe_q);
       ADDRESS_DRAIN_GEN_HI: write_merged = merge(drain_gen_q[63:32], write_data_q, write_strobe_q);
+      ADDRESS_HOLD_WINDOW:
+      write_merged = merge(word_t'(hold_window_q), write_data_q, write_strobe_q);
+      ADDRESS_HOLD_LIMIT: write_merged = merge(hold_limit_q, write_data_q, write_strobe_q);
       default: write_merged = merge('0, write_data_q, write_strobe_q);
     endcase
   end
@@ -250,7 +267,7 @@ module dmsn_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_q          <= 32'h1;
+      ctrl_q          <= CTRL_RESET;
       restart_q       <= 1'b0;
       snapshot_q      <= 1'b0;
       int_enable_q    <= '0;
@@ -260,13 +277,15 @@ module dmsn_regs
       ring_producer_q <= '0;
       chain_limit_q   <= 8'd4;
       drain_gen_q     <= '1;
+      hold_window_q   <= HOLD_WINDOW_RESET;
+      hold_limit_q    <= HOLD_LIMIT_RESET;
     end else begin
       restart_q  <= 1'b0;
       snapshot_q <= 1'b0;
       if (write_fire) begin
         case (write_address_q)
           ADDRESS_CTRL: begin
-            ctrl_q    <= write_merged & 32'h7;
+            ctrl_q    <= write_merged & CTRL_WRITABLE;
             restart_q <= write_merged[CTRL_ENGINE_RESTART] && write_strobe_q[0];
           end
           ADDRESS_INT_ENABLE:    int_enable_q <= causes_t'(write_merged);
@@ -280,6 +299,8 @@ module dmsn_regs
           ADDRESS_DRAIN_GEN_LO:  drain_gen_q[31:0] <= write_merged;
           ADDRESS_DRAIN_GEN_HI:  drain_gen_q[63:32] <= write_merged;
           ADDRESS_SNAPSHOT:      snapshot_q <= write_merged[0] && write_strobe_q[0];
+          ADDRESS_HOLD_WINDOW:   hold_window_q <= write_merged[HOLD_WINDOW_BITS-1:0];
+          ADDRESS_HOLD_LIMIT:    hold_limit_q <= write_merged;
           default:               ;
         endcase
       end
@@ -295,7 +316,10 @@ module dmsn_regs
           ring_size_log2: ring_size_q,
           ring_producer: ring_producer_q,
           chain_limit: chain_limit_q,
-          drain_gen: drain_gen_q
+          drain_gen: drain_gen_q,
+          reassembly_enable: ctrl_q[CTRL_REASSEMBLY],
+          hold_window: {1'b0, hold_window_q},
+          hold_limit: hold_limit_q
       };
 
   assign regs_command_restart = restart_q;
@@ -363,6 +387,7 @@ module dmsn_regs
   word_t                      filter_map_word;
   word_t                      status_word;
   word_t                      key_status_word;
+  word_t                      reassembly_status_word;
   logic  [               4:0] counter_index;
   logic                       read_counter;
   logic                       read_key;
@@ -400,30 +425,33 @@ module dmsn_regs
     read_known = 1'b1;
     read_value = '0;
     case (read_address_q)
-      ADDRESS_ID:            read_value = ID_VALUE;
-      ADDRESS_BUILD:         read_value = BUILD_VALUE;
-      ADDRESS_CTRL:          read_value = ctrl_q;
-      ADDRESS_STATUS:        read_value = status_word;
-      ADDRESS_INT_STATUS:    read_value = word_t'(int_status_q);
-      ADDRESS_INT_ENABLE:    read_value = word_t'(int_enable_q);
-      ADDRESS_TABLE_BASE_LO: read_value = table_base_q[31:0];
-      ADDRESS_TABLE_BASE_HI: read_value = table_base_q[63:32];
-      ADDRESS_RING_BASE_LO:  read_value = ring_base_q[31:0];
-      ADDRESS_RING_BASE_HI:  read_value = ring_base_q[63:32];
-      ADDRESS_RING_SIZE:     read_value = word_t'(ring_size_q);
-      ADDRESS_RING_PRODUCER: read_value = word_t'(ring_producer_q);
-      ADDRESS_RING_CONSUMER: read_value = word_t'(command_regs_status.ring_consumer);
-      ADDRESS_CHAIN_LIMIT:   read_value = word_t'(chain_limit_q);
-      ADDRESS_DRAIN_GEN_LO:  read_value = drain_gen_q[31:0];
-      ADDRESS_DRAIN_GEN_HI:  read_value = drain_gen_q[63:32];
-      ADDRESS_CUR_GEN_LO:    read_value = command_regs_status.current_gen[31:0];
-      ADDRESS_CUR_GEN_HI:    read_value = current_gen_high_q;
-      ADDRESS_OLDEST_GEN_LO: read_value = release_regs_oldest_gen[31:0];
-      ADDRESS_OLDEST_GEN_HI: read_value = oldest_gen_high_q;
-      ADDRESS_FILTER_MAP:    read_value = filter_map_word;
-      ADDRESS_SNAPSHOT:      read_value = '0;
-      ADDRESS_VERSION:       read_value = VERSION_VALUE;
-      ADDRESS_KEY_STATUS:    read_value = key_status_word;
+      ADDRESS_ID:                read_value = ID_VALUE;
+      ADDRESS_BUILD:             read_value = BUILD_VALUE;
+      ADDRESS_CTRL:              read_value = ctrl_q;
+      ADDRESS_STATUS:            read_value = status_word;
+      ADDRESS_INT_STATUS:        read_value = word_t'(int_status_q);
+      ADDRESS_INT_ENABLE:        read_value = word_t'(int_enable_q);
+      ADDRESS_TABLE_BASE_LO:     read_value = table_base_q[31:0];
+      ADDRESS_TABLE_BASE_HI:     read_value = table_base_q[63:32];
+      ADDRESS_RING_BASE_LO:      read_value = ring_base_q[31:0];
+      ADDRESS_RING_BASE_HI:      read_value = ring_base_q[63:32];
+      ADDRESS_RING_SIZE:         read_value = word_t'(ring_size_q);
+      ADDRESS_RING_PRODUCER:     read_value = word_t'(ring_producer_q);
+      ADDRESS_RING_CONSUMER:     read_value = word_t'(command_regs_status.ring_consumer);
+      ADDRESS_CHAIN_LIMIT:       read_value = word_t'(chain_limit_q);
+      ADDRESS_DRAIN_GEN_LO:      read_value = drain_gen_q[31:0];
+      ADDRESS_DRAIN_GEN_HI:      read_value = drain_gen_q[63:32];
+      ADDRESS_CUR_GEN_LO:        read_value = command_regs_status.current_gen[31:0];
+      ADDRESS_CUR_GEN_HI:        read_value = current_gen_high_q;
+      ADDRESS_OLDEST_GEN_LO:     read_value = release_regs_oldest_gen[31:0];
+      ADDRESS_OLDEST_GEN_HI:     read_value = oldest_gen_high_q;
+      ADDRESS_FILTER_MAP:        read_value = filter_map_word;
+      ADDRESS_SNAPSHOT:          read_value = '0;
+      ADDRESS_VERSION:           read_value = VERSION_VALUE;
+      ADDRESS_KEY_STATUS:        read_value = key_status_word;
+      ADDRESS_HOLD_WINDOW:       read_value = word_t'(hold_window_q);
+      ADDRESS_HOLD_LIMIT:        read_value = hold_limit_q;
+      ADDRESS_REASSEMBLY_STATUS: read_value = reassembly_status_word;
       default: begin
         read_known = read_counter || read_key;
         for (int n = 0; n < COUNTERS; n++) begin
@@ -566,5 +594,38 @@ module dmsn_regs
 
   assign regs_key               = key_q;
   assign regs_command_key_flush = key_flush_q;
+
+  // ==========================================================================
+  // Reassembly status
+  // ==========================================================================
+
+  localparam int REASSEMBLY_LINES_LSB = 0;
+  localparam int REASSEMBLY_DESCRIPTORS_LSB = 16;
+  localparam int REASSEMBLY_ENTRIES_LSB = 25;
+
+  if (HELD_LINE_BITS + 1 > REASSEMBLY_DESCRIPTORS_LSB - REASSEMBLY_LINES_LSB
+      || DESCRIPTOR_BITS + 1 > REASSEMBLY_ENTRIES_LSB - REASSEMBLY_DESCRIPTORS_LSB
+      || HOLE_BITS + 1 > AXIL_DATA_BITS - REASSEMBLY_ENTRIES_LSB) begin : g_status_check
+    $error("reassembly status counts must fit REASSEMBLY_STATUS");
+  end
+
+  reassembly_status_t reassembly_status_q;
+
+  // Registered here to keep the front end off the read mux path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reassembly_status_q <= '0;
+    end else begin
+      reassembly_status_q <= reassembly_regs_status;
+    end
+  end
+
+  always_comb begin
+    reassembly_status_word = '0;
+    reassembly_status_word[REASSEMBLY_LINES_LSB+:HELD_LINE_BITS+1] = reassembly_status_q.lines;
+    reassembly_status_word[REASSEMBLY_DESCRIPTORS_LSB+:DESCRIPTOR_BITS+1] =
+        reassembly_status_q.descriptors;
+    reassembly_status_word[REASSEMBLY_ENTRIES_LSB+:HOLE_BITS+1] = reassembly_status_q.entries;
+  end
 
 endmodule

@@ -28,7 +28,8 @@ LOOKUP = Layout([("entry", ENTRY_BITS), ("tag", TAG_BITS), ("end_pos", 14),
 LANE = Layout([("valid", 1), ("lookup", LOOKUP.width), ("error", 1), ("data", 96 * 8)])
 RESULT = Layout([("valid", 1), ("entry", ENTRY_BITS), ("match", 1), ("error", 1), ("sig", 16)])
 INFO = Layout([("generation", 64), ("group_mask", 16), ("carried", 6), ("first_match_mode", 1),
-               ("gap", 1), ("first_line", LINE_BITS), ("user", 66)])
+               ("gap", 1), ("held", 1), ("first_line", LINE_BITS),
+               ("user", 66)])
 
 
 def fold_byte(value):
@@ -128,7 +129,8 @@ class Packet:
                               ALL_ONES - 5])
         self.info = dict(generation=base, group_mask=random.getrandbits(16) | 0x0101,
                          carried=len(carried), first_match_mode=0, gap=0,
-                         first_line=random.getrandbits(LINE_BITS), user=0)
+                         held=random.getrandbits(1), first_line=random.getrandbits(LINE_BITS),
+                         user=0)
 
     def window(self, end_pos):
         data = bytearray(64)

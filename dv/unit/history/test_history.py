@@ -30,7 +30,7 @@ class Build:
         self.line_bits = (self.lines - 1).bit_length()
         self.beats_per_line = LINE_BYTES // beat_bytes
         self.beat_index_bits = max(1, (self.beats_per_line - 1).bit_length())
-        self.info_bits = 64 + 16 + 6 + 1 + 1 + self.line_bits + USER_BITS
+        self.info_bits = 64 + 16 + 6 + 1 + 1 + 1 + self.line_bits + USER_BITS
         self.ring_bytes = self.lines * LINE_BYTES
 
 

@@ -36,6 +36,9 @@ module dmsn_regs_tb
     output logic [                        15:0] ring_producer,
     output logic [                         7:0] chain_limit,
     output logic [                GEN_BITS-1:0] drain_gen,
+    output logic                                reassembly_enable,
+    output logic [                SEQ_BITS-1:0] hold_window,
+    output logic [                        31:0] hold_limit,
     output logic                                restart,
     input  logic [                         1:0] status_state,
     input  logic [                         3:0] status_error,
@@ -43,6 +46,9 @@ module dmsn_regs_tb
     input  logic [                GEN_BITS-1:0] status_gen,
     input  logic [     CLASSES*FILTER_BITS-1:0] status_map,
     input  logic [                GEN_BITS-1:0] oldest_gen,
+    input  logic [            HELD_LINE_BITS:0] held_lines,
+    input  logic [           DESCRIPTOR_BITS:0] held_descriptors,
+    input  logic [                 HOLE_BITS:0] hole_entries,
     input  logic [COUNTERS*COUNT_STEP_BITS-1:0] counts,
     input  logic [                  CAUSES-1:0] causes,
     output logic                                irq,
@@ -53,9 +59,10 @@ module dmsn_regs_tb
     input  logic [                 FILTERS-1:0] holds
 );
 
-  config_t        regs_config;
-  engine_status_t command_regs_status;
-  key_banks_t     regs_key;
+  config_t            regs_config;
+  engine_status_t     command_regs_status;
+  key_banks_t         regs_key;
+  reassembly_status_t reassembly_regs_status;
 
   assign command_regs_status = '{
           state: engine_state_e'(status_state),
@@ -63,6 +70,12 @@ module dmsn_regs_tb
           ring_consumer: status_consumer,
           current_gen: status_gen,
           map: filter_map_t'(status_map)
+      };
+
+  assign reassembly_regs_status = '{
+          lines: held_lines,
+          descriptors: held_descriptors,
+          entries: hole_entries
       };
 
   dmsn_regs u_regs (
@@ -97,20 +110,24 @@ module dmsn_regs_tb
       .bloom_regs_family      (family),
       .bloom_regs_holds       (holds),
       .release_regs_oldest_gen(oldest_gen),
+      .reassembly_regs_status (reassembly_regs_status),
       .counts                 (counter_steps_t'(counts)),
       .causes                 (causes_t'(causes)),
       .irq                    (irq)
   );
 
-  assign scan_enable      = regs_config.scan_enable;
-  assign first_match_mode = regs_config.first_match_mode;
-  assign engine_enable    = regs_config.engine_enable;
-  assign table_base       = regs_config.table_base;
-  assign ring_base        = regs_config.ring_base;
-  assign ring_size_log2   = regs_config.ring_size_log2;
-  assign ring_producer    = regs_config.ring_producer;
-  assign chain_limit      = regs_config.chain_limit;
-  assign drain_gen        = regs_config.drain_gen;
-  assign key              = regs_key;
+  assign scan_enable       = regs_config.scan_enable;
+  assign first_match_mode  = regs_config.first_match_mode;
+  assign engine_enable     = regs_config.engine_enable;
+  assign table_base        = regs_config.table_base;
+  assign ring_base         = regs_config.ring_base;
+  assign ring_size_log2    = regs_config.ring_size_log2;
+  assign ring_producer     = regs_config.ring_producer;
+  assign chain_limit       = regs_config.chain_limit;
+  assign drain_gen         = regs_config.drain_gen;
+  assign reassembly_enable = regs_config.reassembly_enable;
+  assign hold_window       = regs_config.hold_window;
+  assign hold_limit        = regs_config.hold_limit;
+  assign key               = regs_key;
 
 endmodule

@@ -37,10 +37,15 @@ FILTER_MAP = 0x050
 SNAPSHOT = 0x054
 VERSION = 0x058
 KEY_STATUS = 0x05C
+HOLD_WINDOW = 0x060
+HOLD_LIMIT = 0x064
+REASSEMBLY_STATUS = 0x068
 COUNTER_BASE = 0x100
 KEY_A = 0x200
 KEY_B = 0x280
-COUNTERS = 20
+COUNTERS = 24
+REASSEMBLY_COUNTERS = range(20, 24)
+CTRL_REASSEMBLY = 0x10
 CAUSES = 5
 CAUSE_DRAIN_REACHED = 2
 STEP_BITS = 7
@@ -50,6 +55,11 @@ SMALL_BUILD = 8 | 8 << 8 | 32 << 16
 FILTERS = 9
 BANKS = 2
 DISTANCES = 16
+
+# Small build: 1,024 held lines, 64 descriptors, 16 hole entries
+HELD_LINES = 1024
+HELD_DESCRIPTORS = 64
+HOLE_ENTRIES = 16
 
 RESET_VALUES = {
     ID: 0x444D534E,
@@ -74,13 +84,16 @@ RESET_VALUES = {
     OLDEST_GEN_HI: 0,
     FILTER_MAP: 0x76543210,
     SNAPSHOT: 0,
-    VERSION: 0x0101,
+    VERSION: 0x0102,
     KEY_STATUS: 0,
+    HOLD_WINDOW: 0x0000FFFF,
+    HOLD_LIMIT: 4096,
+    REASSEMBLY_STATUS: 0,
 }
 
 # Read-write registers and their writable bits
 WRITABLE = {
-    CTRL: 0x7,
+    CTRL: 0x17,
     INT_ENABLE: 0x1F,
     TABLE_BASE_LO: 0xFFFFFFFF,
     TABLE_BASE_HI: 0xFFFFFFFF,
@@ -91,6 +104,8 @@ WRITABLE = {
     CHAIN_LIMIT: 0xFF,
     DRAIN_GEN_LO: 0xFFFFFFFF,
     DRAIN_GEN_HI: 0xFFFFFFFF,
+    HOLD_WINDOW: 0x7FFFFFFF,
+    HOLD_LIMIT: 0xFFFFFFFF,
 }
 
 
@@ -201,6 +216,16 @@ class RegsBench:
                 self.counts[n] += value >> (n * STEP_BITS) & 0x7F
 
 
+def drive_status(dut, lines, descriptors, entries):
+    dut.held_lines.value = lines
+    dut.held_descriptors.value = descriptors
+    dut.hole_entries.value = entries
+
+
+def status_word(lines, descriptors, entries):
+    return lines | descriptors << 16 | entries << 25
+
+
 def drive_inputs(dut):
     dut.s_axil_awaddr.value = 0
     dut.s_axil_awprot.value = 0
@@ -220,6 +245,7 @@ def drive_inputs(dut):
     dut.status_gen.value = 0
     dut.status_map.value = 0x76543210
     dut.oldest_gen.value = 0
+    drive_status(dut, 0, 0, 0)
     dut.counts.value = 0
     dut.causes.value = 0
     drive_use(dut, 0, 0, 0)
@@ -246,6 +272,9 @@ async def reset_values(dut):
     assert int(dut.engine_enable.value) == 0
     assert int(dut.chain_limit.value) == 4
     assert int(dut.drain_gen.value) == (1 << 64) - 1
+    assert int(dut.reassembly_enable.value) == 0
+    assert int(dut.hold_window.value) == 0x0000FFFF
+    assert int(dut.hold_limit.value) == 4096
     assert int(dut.irq.value) == 0
     assert int(dut.key.value) == KeyModel().packed(), "both banks hold the identity"
     assert int(dut.key_flush.value) == 0
@@ -285,10 +314,13 @@ async def read_write_and_strobes(dut):
     assert int(dut.ring_producer.value) == expected[RING_PRODUCER]
     assert int(dut.chain_limit.value) == expected[CHAIN_LIMIT]
     assert int(dut.drain_gen.value) == expected[DRAIN_GEN_HI] << 32 | expected[DRAIN_GEN_LO]
+    assert int(dut.reassembly_enable.value) == ctrl >> 4 & 1
+    assert int(dut.hold_window.value) == expected[HOLD_WINDOW]
+    assert int(dut.hold_limit.value) == expected[HOLD_LIMIT]
 
     # Read-only registers ignore writes, SNAPSHOT reads 0
     for address in (ID, BUILD, STATUS, RING_CONSUMER, CUR_GEN_LO, FILTER_MAP, SNAPSHOT, VERSION,
-                    KEY_STATUS):
+                    KEY_STATUS, REASSEMBLY_STATUS):
         before = await bench.read_ok(address)
         await bench.write_ok(address, 0xA5A5A5A5)
         assert await bench.read_ok(address) == before
@@ -341,6 +373,157 @@ async def restart_pulse(dut):
     assert len(pulses) == 1, f"{len(pulses)} restart cycles"
     assert await bench.read_ok(CTRL) == 0x5, "ENGINE_RESTART reads 0"
     assert int(dut.engine_enable.value) == 1
+
+    # With REASSEMBLY in the same write
+    await bench.write_ok(CTRL, 0x1D)
+    await ClockCycles(dut.clk, 5)
+    assert len(pulses) == 2, f"{len(pulses)} restart cycles"
+    assert await bench.read_ok(CTRL) == 0x15
+    assert int(dut.reassembly_enable.value) == 1
+
+
+@cocotb.test()
+async def reassembly_registers(dut):
+    """HOLD_WINDOW bit 31, byte lanes of the reassembly registers and CTRL bit 4."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    bench = await start(dut)
+
+    # Bit 31 of HOLD_WINDOW reads 0 and never reaches the configuration
+    await bench.write_ok(HOLD_WINDOW, 0xFFFFFFFF)
+    assert await bench.read_ok(HOLD_WINDOW) == 0x7FFFFFFF
+    assert int(dut.hold_window.value) == 0x7FFFFFFF
+    await bench.write_ok(HOLD_WINDOW + 3, 0x80, 1)
+    assert await bench.read_ok(HOLD_WINDOW) == 0x00FFFFFF
+    await bench.write_ok(HOLD_WINDOW + 1, 0x12, 1)
+    assert await bench.read_ok(HOLD_WINDOW) == 0x00FF12FF
+    assert int(dut.hold_window.value) == 0x00FF12FF
+
+    # Half-word lanes of HOLD_LIMIT
+    await bench.write_ok(HOLD_LIMIT + 2, 0xBEEF, 2)
+    assert await bench.read_ok(HOLD_LIMIT) == 0xBEEF1000
+    await bench.write_ok(HOLD_LIMIT, 0x0001, 2)
+    assert await bench.read_ok(HOLD_LIMIT) == 0xBEEF0001
+    assert int(dut.hold_limit.value) == 0xBEEF0001
+
+    # REASSEMBLY sits in byte 0 of CTRL, and bits 31:5 stay clear
+    await bench.write_ok(CTRL + 1, 0xFF, 1)
+    assert await bench.read_ok(CTRL) == 0x1
+    await bench.write_ok(CTRL, 0xFFFFFFFF)
+    assert await bench.read_ok(CTRL) == 0x17
+    assert int(dut.reassembly_enable.value) == 1
+    await bench.write_ok(CTRL, 0x01, 1)
+    assert await bench.read_ok(CTRL) == 0x1
+    assert int(dut.reassembly_enable.value) == 0
+
+    # REASSEMBLY_STATUS ignores writes with OKAY
+    await bench.write_ok(REASSEMBLY_STATUS, 0xFFFFFFFF)
+    assert await bench.read_ok(REASSEMBLY_STATUS) == 0
+
+
+@cocotb.test()
+async def reassembly_enable_timing(dut):
+    """The enable changes at the edge that raises the write response."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    start_clock(dut.clk, dut.rst_n)
+    drive_inputs(dut)
+    await reset(dut)
+    await ClockCycles(dut.clk, 2)
+
+    async def ctrl_write(value, strobe):
+        await FallingEdge(dut.clk)
+        assert int(dut.s_axil_awready.value) and int(dut.s_axil_wready.value)
+        dut.s_axil_awaddr.value = CTRL
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wdata.value = value
+        dut.s_axil_wstrb.value = strobe
+        dut.s_axil_wvalid.value = 1
+        # Both channels are taken at the next edge
+        await FallingEdge(dut.clk)
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        seen = []
+        for _ in range(3):
+            seen.append((int(dut.s_axil_bvalid.value), int(dut.reassembly_enable.value)))
+            await FallingEdge(dut.clk)
+        dut.s_axil_bready.value = 1
+        await FallingEdge(dut.clk)
+        dut.s_axil_bready.value = 0
+        await ClockCycles(dut.clk, 2)
+        return seen
+
+    # Seen after the handshake edge, then after each edge that follows
+    seen = await ctrl_write(0x11, 0xF)
+    assert seen == [(0, 0), (1, 1), (1, 1)], f"turning on: {seen}"
+    seen = await ctrl_write(0x01, 0xF)
+    assert seen == [(0, 1), (1, 0), (1, 0)], f"turning off: {seen}"
+    seen = await ctrl_write(0x10, 0x2)
+    assert seen == [(0, 0), (1, 0), (1, 0)], f"lane 1 alone: {seen}"
+
+
+@cocotb.test()
+async def reassembly_status(dut):
+    """Lines, descriptors and hole entries in their fields of REASSEMBLY_STATUS."""
+    cocotb.start_soon(watchdog(dut.clk, 40000))
+    random = rng(13)
+    bench = await start(dut)
+    line_bits = HELD_LINES.bit_length()
+    descriptor_bits = HELD_DESCRIPTORS.bit_length()
+    entry_bits = HOLE_ENTRIES.bit_length()
+    cases = [(0, 0, 0), (HELD_LINES, HELD_DESCRIPTORS, HOLE_ENTRIES),
+             ((1 << line_bits) - 1, 0, 0), (0, (1 << descriptor_bits) - 1, 0),
+             (0, 0, (1 << entry_bits) - 1), (1, 1, 1)]
+    cases += [(random.randrange(HELD_LINES + 1), random.randrange(HELD_DESCRIPTORS + 1),
+               random.randrange(HOLE_ENTRIES + 1)) for _ in range(30)]
+    for lines, descriptors, entries in cases:
+        await FallingEdge(dut.clk)
+        drive_status(dut, lines, descriptors, entries)
+        got = await bench.read_ok(REASSEMBLY_STATUS)
+        assert got == status_word(lines, descriptors, entries), \
+            f"{lines} lines, {descriptors} descriptors, {entries} entries read 0x{got:08x}"
+
+    # A status changing every cycle reads as one of the values driven
+    driven = []
+
+    async def churn():
+        while True:
+            await FallingEdge(dut.clk)
+            value = (random.randrange(HELD_LINES + 1), random.randrange(HELD_DESCRIPTORS + 1),
+                     random.randrange(HOLE_ENTRIES + 1))
+            drive_status(dut, *value)
+            driven.append(status_word(*value))
+
+    task = cocotb.start_soon(churn())
+    for _ in range(20):
+        got = await bench.read_ok(REASSEMBLY_STATUS)
+        assert got in driven, f"0x{got:08x} was never driven"
+    task.cancel()
+
+
+@cocotb.test()
+async def reassembly_counters(dut):
+    """HELD, RELEASED, FLUSHED and REFUSED counters through SNAPSHOT."""
+    cocotb.start_soon(watchdog(dut.clk, 40000))
+    random = rng(14)
+    bench = await start(dut)
+    totals = [0] * COUNTERS
+    for round_number in range(3):
+        for _ in range(random.randrange(50, 300)):
+            await FallingEdge(dut.clk)
+            value = 0
+            for n in REASSEMBLY_COUNTERS:
+                step = random.choice((0, 0, 1, 1, 2, 127))
+                value |= step << (n * STEP_BITS)
+                totals[n] += step
+            dut.counts.value = value
+        await FallingEdge(dut.clk)
+        dut.counts.value = 0
+        await ClockCycles(dut.clk, 4)
+        await bench.write_ok(SNAPSHOT, 1)
+        for n in range(COUNTERS):
+            low = await bench.read_ok(COUNTER_BASE + 8 * n)
+            high = await bench.read_ok(COUNTER_BASE + 8 * n + 4)
+            assert high << 32 | low == totals[n], \
+                f"round {round_number}: counter {n} reads {high << 32 | low}, counted {totals[n]}"
 
 
 @cocotb.test()
@@ -458,9 +641,9 @@ async def unmapped_slverr(dut):
     cocotb.start_soon(watchdog(dut.clk, 20000))
     random = rng(4)
     bench = await start(dut)
-    unmapped = [0x060, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x300, 0x800, 0xFFC]
-    unmapped += [random.randrange(0x60, 0x100) & ~3 for _ in range(5)]
-    unmapped += [random.randrange(0x1A0, 0x200) & ~3 for _ in range(3)]
+    unmapped = [0x06C, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x300, 0x800, 0xFFC]
+    unmapped += [random.randrange(0x6C, 0x100) & ~3 for _ in range(5)]
+    unmapped += [random.randrange(0x100 + 8 * COUNTERS, 0x200) & ~3 for _ in range(3)]
     unmapped += [random.randrange(0x300, 0x1000) & ~3 for _ in range(5)]
     for address in unmapped:
         value, resp = await bench.read(address)
@@ -547,14 +730,16 @@ async def c_header_agrees(dut):
         "CHAIN_LIMIT": CHAIN_LIMIT, "DRAIN_GEN_LO": DRAIN_GEN_LO, "DRAIN_GEN_HI": DRAIN_GEN_HI,
         "CUR_GEN_LO": CUR_GEN_LO, "CUR_GEN_HI": CUR_GEN_HI, "OLDEST_GEN_LO": OLDEST_GEN_LO,
         "OLDEST_GEN_HI": OLDEST_GEN_HI, "FILTER_MAP": FILTER_MAP, "SNAPSHOT": SNAPSHOT,
-        "VERSION": VERSION, "KEY_STATUS": KEY_STATUS, "COUNTERS": COUNTER_BASE,
+        "VERSION": VERSION, "KEY_STATUS": KEY_STATUS, "HOLD_WINDOW": HOLD_WINDOW,
+        "HOLD_LIMIT": HOLD_LIMIT, "REASSEMBLY_STATUS": REASSEMBLY_STATUS, "COUNTERS": COUNTER_BASE,
         "KEY_A": KEY_A, "KEY_B": KEY_B,
     }
     counters = ["PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES",
                 "BUCKET_HITS", "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS",
                 "DRAM_ERRORS", "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS",
                 "OVERSIZE_PACKETS", "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED",
-                "INPUT_STALLS"]
+                "INPUT_STALLS", "HELD_SEGMENTS", "RELEASED_SEGMENTS", "FLUSHED_SEGMENTS",
+                "REFUSED_HOLDS"]
     causes = ["SCAN_ERROR", "DESCRIPTOR_FAILED", "DRAIN_REACHED", "PROTOCOL_FAULT", "DRAM_ERROR"]
     errors = ["NONE", "OPCODE", "HEAD", "GENERATION", "RING_READ", "FULL", "NOT_FOUND", "CLASS",
               "REBUILD", "FLAGS", "ROW"]
@@ -565,7 +750,7 @@ async def c_header_agrees(dut):
     expected.update({f"DMSN_ERR_{name}": n for n, name in enumerate(errors)})
     expected.update({f"DMSN_OP_{name}": n for n, name in enumerate(opcodes)})
     expected.update({
-        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0101,
+        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0102,
         "DMSN_VERSION_MAJOR_SHIFT": 8, "DMSN_VERSION_MAJOR_MASK": 0xFF00,
         "DMSN_VERSION_MINOR_SHIFT": 0, "DMSN_VERSION_MINOR_MASK": 0xFF,
         "DMSN_DESC_FLAGS_RESERVED": 0xE0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
@@ -575,6 +760,16 @@ async def c_header_agrees(dut):
         "DMSN_DESC_FLAG_FAMILY_B": 0x10,
         "DMSN_ROW_NONE": 0xFFFF, "DMSN_CTRL_SCAN_ENABLE": 1, "DMSN_CTRL_FIRST_MATCH": 2,
         "DMSN_CTRL_ENGINE_ENABLE": 4, "DMSN_CTRL_ENGINE_RESTART": 8,
+        "DMSN_CTRL_REASSEMBLY": CTRL_REASSEMBLY, "DMSN_COUNTERS_USED": COUNTERS,
+        "DMSN_HOLD_WINDOW_MASK": 0x7FFFFFFF, "DMSN_HOLD_WINDOW_RESET": 0xFFFF,
+        "DMSN_HOLD_LIMIT_RESET": 4096, "DMSN_REASSEMBLY_LINES_SHIFT": 0,
+        "DMSN_REASSEMBLY_LINES_MASK": 0xFFFF, "DMSN_REASSEMBLY_DESCRIPTORS_SHIFT": 16,
+        "DMSN_REASSEMBLY_DESCRIPTORS_MASK": 0x01FF0000, "DMSN_REASSEMBLY_ENTRIES_SHIFT": 25,
+        "DMSN_REASSEMBLY_ENTRIES_MASK": 0xFE000000,
+        "DMSN_REPORT_COUNT_MASK": 0x1F, "DMSN_REPORT_OVERFLOW": 1 << 8, "DMSN_REPORT_GAP": 1 << 9,
+        "DMSN_REPORT_SCAN_ERROR": 1 << 10, "DMSN_REPORT_OVERSIZE": 1 << 11,
+        "DMSN_REPORT_HELD": 1 << 12, "DMSN_REPORT_LENGTH_SHIFT": 16,
+        "DMSN_REPORT_LENGTH_MASK": 0x3FFF0000,
         "DMSN_STATUS_INIT_DONE": 1, "DMSN_STATUS_ENGINE_SHIFT": 2,
         "DMSN_STATUS_ENGINE_MASK": 0xC, "DMSN_STATUS_ERROR_SHIFT": 4,
         "DMSN_STATUS_ERROR_MASK": 0xF0, "DMSN_KEY_STATUS_IN_USE_A": 1,

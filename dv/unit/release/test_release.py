@@ -96,6 +96,7 @@ class Packet:
         self.payload = bytes(random.getrandbits(8) for _ in range(length))
         self.first_match = first_match
         self.gap = int(random.random() < 0.2)
+        self.held = int(random.random() < 0.2)
         self.oversize = int(random.random() < 0.1)
         self.carried = random.randrange(64)
         self.group_mask = random.getrandbits(16)
@@ -141,7 +142,7 @@ class Packet:
         overflow = int(more or len(matches) > cap)
         scan_error = int(any(item.scan_error for item in self.items))
         word = (len(listed) | overflow << 8 | self.gap << 9 | scan_error << 10
-                | self.oversize << 11 | self.length << 16)
+                | self.oversize << 11 | self.held << 12 | self.length << 16)
         report = word.to_bytes(4, "little") + bytes(4) + self.generation.to_bytes(8, "little")
         for sig, end in listed:
             report += (sig | end << 16).to_bytes(ENTRY_BYTES, "little")
@@ -356,10 +357,11 @@ class Bench:
         user = packet.flow | packet.seq << 16 | packet.stream << 48 | packet.group_mask << 49
         info = pack([
             (packet.generation, 64), (packet.group_mask, 16), (packet.carried, 6),
-            (int(packet.first_match), 1), (packet.gap, 1), (packet.first_line, build.line_bits),
+            (int(packet.first_match), 1), (packet.gap, 1), (packet.held, 1),
+            (packet.first_line, build.line_bits),
             (user, 66)])
         length = packet.length if ended else self.random.getrandbits(14)
-        return pack([(info, 64 + 16 + 6 + 1 + 1 + build.line_bits + 66), (int(ended), 1),
+        return pack([(info, 64 + 16 + 6 + 1 + 1 + 1 + build.line_bits + 66), (int(ended), 1),
                      (length, 14), (packet.oversize if ended else 0, 1)])
 
     def sample_history(self):
