@@ -15,6 +15,7 @@ from scapy.packet import Raw
 
 from dmsn_dram import DmsnDram
 from dmsn_model import Beat, Model, check_report, parse_report
+from dmsn_reassembly import COUNTER_NAMES, RELEASE_DECISION_STAGE, Reassembly, Segment
 from dmsn_tables import BUILDS, FAMILY_A, FAMILY_B, DramImage, Table, add_descriptor
 from dmsn_tb import start_clock
 
@@ -42,6 +43,9 @@ FILTER_MAP = 0x050
 SNAPSHOT = 0x054
 VERSION = 0x058
 KEY_STATUS = 0x05C
+HOLD_WINDOW = 0x060
+HOLD_LIMIT = 0x064
+REASSEMBLY_STATUS = 0x068
 COUNTER_BASE = 0x100
 KEY_BASE = {FAMILY_A: 0x200, FAMILY_B: 0x280}
 
@@ -49,6 +53,7 @@ CTRL_SCAN = 0x1
 CTRL_FIRST_MATCH = 0x2
 CTRL_ENGINE = 0x4
 CTRL_RESTART = 0x8
+CTRL_REASSEMBLY = 0x10
 
 ENGINE_STOPPED = 3
 CAUSE_DESCRIPTOR_FAILED = 0x2
@@ -56,7 +61,8 @@ CAUSE_DESCRIPTOR_FAILED = 0x2
 COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", "BUCKET_HITS",
             "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS", "DRAM_ERRORS",
             "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS", "OVERSIZE_PACKETS",
-            "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS")
+            "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS",
+            *COUNTER_NAMES)
 
 TABLE_BASE = 0x1000_0000
 RING_BASE = 0x2000_0000
@@ -67,6 +73,11 @@ def build_of(dut):
     if name is None:
         name = next((n for n in ("large", "layout") if n in dut._name), "small")
     return BUILDS[name]
+
+
+def parse_reassembly_status(value):
+    return {"lines": value & 0xFFFF, "descriptors": (value >> 16) & 0x1FF,
+            "entries": value >> 25}
 
 
 def parse_key_status(value, filters):
@@ -111,12 +122,25 @@ class Traffic:
 # Environment
 # ============================================================================
 
+def describe(slot):
+    """Packet number, flow, fate and port cycles, for ordering messages."""
+    segment = slot.segment
+    return (f"packet {slot.number} (flow {segment.flow} {segment.fate}"
+            f"{' ' + segment.release if segment.release else ''}, port cycles "
+            f"{segment.first_cycle}..{segment.last_cycle})")
+
+
 class Slot:
     def __init__(self, number):
         self.number = number
         self.expected = None
         self.first_cycle = None
         self.last_cycle = None
+        self.segment = None
+        self.key = None
+        self.held = False
+        self.floating = False
+        self.group = None
 
 
 class Env:
@@ -153,6 +177,15 @@ class Env:
         self.valid_cycles = 0
         self.accepted_cycles = 0
         self.saturate = False
+
+        # Reassembly: once it has been turned on, slots are made in scanner order
+        self.reassembly = Reassembly(self.model)
+        self.reassembly.packet_state = lambda: (self.generations, self.first_match)
+        self.reassembly_used = False
+        self.open_segment = None
+        self.paused = False
+        self.ctrl_engine = True
+        self.ctrl_scan = True
 
         self.zero_inputs()
         start_clock(dut.clk, dut.rst_n)
@@ -200,8 +233,11 @@ class Env:
         """Reset under traffic, then configure and reload before the queue goes on."""
         waiting = self.queue
         self.queue = collections.deque()
+        settings = (self.reassembly.enabled, self.reassembly.window, self.reassembly.limit)
         await self.reset(cycles)
         await self.configure(self.model.chain_limit, self.first_match)
+        if settings[0]:
+            await self.set_reassembly(*settings)
         await self.reload()
         self.queue = waiting
 
@@ -212,8 +248,10 @@ class Env:
         self.dut.s_axis_tvalid.value = 0
         self.slots.clear()
         self.open_slot = None
+        self.open_segment = None
         self.output_beats = []
         self.model.reset()
+        self.reassembly.reset()
         self.ring_producer = 0
         self.done = []
         self.packets_sent = 0
@@ -273,11 +311,81 @@ class Env:
         await self.set_chain_limit(chain_limit)
         await self.set_ctrl(first_match=first_match)
 
-    async def set_ctrl(self, first_match=False, engine=True, scan=True):
+    async def set_ctrl(self, first_match=False, engine=True, scan=True, reassembly=None):
+        """Write CTRL. Reassembly keeps its state unless given; use set_reassembly to change it."""
+        if reassembly is None:
+            reassembly = self.reassembly.enabled
         value = (CTRL_SCAN if scan else 0) | (CTRL_FIRST_MATCH if first_match else 0)
         value |= CTRL_ENGINE if engine else 0
+        value |= CTRL_REASSEMBLY if reassembly else 0
         await self.write(CTRL, value)
         self.first_match = first_match
+        self.ctrl_engine = engine
+        self.ctrl_scan = scan
+
+    # ---------------------------------------------------------------- reassembly
+
+    async def quiesce(self, cycles=RELEASE_DECISION_STAGE + 4):
+        """Stop offering packets at the next boundary and let every decision settle."""
+        self.paused = True
+        while self.current is not None:
+            await ClockCycles(self.dut.clk, 1)
+        await ClockCycles(self.dut.clk, cycles)
+
+    def resume(self):
+        self.paused = False
+
+    async def set_reassembly(self, enabled=True, window=None, limit=None):
+        """Turn reassembly on or off and set HOLD_WINDOW and HOLD_LIMIT, with the input paused.
+
+        The input stays paused while the change takes effect, so the model
+        knows which side of it every segment falls on. Turning reassembly off
+        flushes every entry. The flush is visited by the age scan, so the
+        input waits a pass of the hole table before it goes on.
+        """
+        self.reassembly_used = True
+        await self.quiesce()
+        if window is not None:
+            await self.write(HOLD_WINDOW, window)
+        if limit is not None:
+            await self.write(HOLD_LIMIT, limit)
+        if enabled is not None:
+            await self.set_ctrl(self.first_match, self.ctrl_engine, self.ctrl_scan, enabled)
+        self.make_slots(self.reassembly.configure(enabled, window, limit, self.cycle))
+        if enabled is False:
+            await ClockCycles(self.dut.clk, self.build.hole_entries + 16)
+        self.resume()
+
+    async def reassembly_status(self):
+        value = await self.read(REASSEMBLY_STATUS)
+        status = parse_reassembly_status(value)
+        status["value"] = value
+        return status
+
+    async def check_reassembly_status(self, what=""):
+        """Compare REASSEMBLY_STATUS with the model, with the input quiet."""
+        seen = await self.reassembly_status()
+        want = self.reassembly.status()
+        if {name: seen[name] for name in want} != want:
+            self.fail(f"REASSEMBLY_STATUS{' ' + what if what else ''} 0x{seen['value']:08x}: "
+                      f"{seen}, expected {want}")
+        return seen
+
+    def releases_pending(self):
+        return any(hole.release is not None for hole in self.reassembly.holes.values())
+
+    async def wait_released(self, limit=None):
+        """Wait until the buffer holds nothing, timeouts included, and every report is in."""
+        if limit is None:
+            limit = self.reassembly.limit + 4 * self.build.hole_entries + 20000
+        start = self.cycle
+        while self.reassembly.holes or self.queue or self.current is not None or self.slots:
+            if self.cycle - start > limit:
+                raise AssertionError(f"wait_released: {len(self.reassembly.holding())} held "
+                                     f"and {len(self.slots)} packets owed after {limit} "
+                                     f"cycles")
+            await ClockCycles(self.dut.clk, 16)
+        await ClockCycles(self.dut.clk, 4)
 
     # ---------------------------------------------------------------- keys
 
@@ -500,7 +608,7 @@ class Env:
 
     async def drain(self, limit=200000):
         start = self.cycle
-        while self.queue or self.current is not None or self.slots:
+        while self.queue or self.current is not None or self.slots or self.releases_pending():
             if self.cycle - start > limit:
                 raise AssertionError(f"drain: {len(self.slots)} packets still owed after "
                                      f"{limit} cycles")
@@ -524,6 +632,10 @@ class Env:
             self.cycle += 1
             if not int(dut.rst_n.value):
                 continue
+
+            # Releases decided before this cycle enter ahead of new input
+            if self.reassembly_used:
+                self.make_slots(self.reassembly.advance(self.cycle))
 
             # Input handshake
             if self.in_valid:
@@ -551,7 +663,7 @@ class Env:
 
     def present(self):
         """Drive the next queued beat, if any."""
-        if self.current is None and self.queue:
+        if self.current is None and self.queue and not self.paused:
             self.current = self.queue.popleft()
             self.beat_index = 0
         if self.current is None:
@@ -566,6 +678,9 @@ class Env:
         self.in_valid = True
 
     def input_accepted(self):
+        if self.reassembly_used:
+            self.segment_accepted()
+            return
         beat = self.current[self.beat_index]
         if self.beat_index == 0:
             slot = Slot(self.packets_sent)
@@ -584,6 +699,74 @@ class Env:
             self.current = None
             self.open_slot = None
 
+    def segment_accepted(self):
+        """Port beat with reassembly in use: slots are made as segments enter the scanner."""
+        beat = self.current[self.beat_index]
+        if self.beat_index == 0:
+            segment = Segment(self.packets_sent, beat.flow, beat.seq, beat.stream, beat.groups,
+                              beat.last and not beat.keep & 1, self.cycle)
+            self.packets_sent += 1
+            self.open_segment = segment
+            self.make_slots(self.reassembly.first_beat(segment, self.cycle))
+        self.beat_index += 1
+        self.in_valid = False
+        if beat.last:
+            segment = self.open_segment
+            taken = self.model.port(self.current)
+            self.make_slots(self.reassembly.last_beat(segment, taken, self.cycle))
+            if segment.fate == "scan":
+                segment.slot.expected = segment.expected
+                segment.slot.last_cycle = self.cycle
+            self.current = None
+            self.open_segment = None
+        for warning in self.reassembly.warnings:
+            self.fail(f"cycle {self.cycle}: {warning}")
+        self.reassembly.warnings.clear()
+
+    def make_slots(self, segments):
+        for segment in segments:
+            slot = Slot(segment.number)
+            slot.segment = segment
+            segment.slot = slot
+            slot.generations = segment.generations
+            slot.first_match = segment.first_match
+            slot.key = (segment.flow if segment.stream and segment.flow < self.build.flows
+                        else None)
+            slot.held = segment.held
+            slot.floating = segment.floating
+            slot.group = segment.group
+            slot.expected = segment.expected
+            if not segment.held:
+                slot.first_cycle = segment.first_cycle
+                slot.last_cycle = segment.last_cycle
+            self.slots.append(slot)
+
+    def owed_slot(self, user):
+        """The slot a report belongs to, checking each flow's order and the order across flows.
+
+        A released segment may pass, and be passed by, other segments of its
+        group, and a segment flushed by a timeout may pass or be passed by any
+        other flow's.
+        """
+        if not self.reassembly_used:
+            return self.slots.popleft()
+        flow = user & 0xFFFF
+        key = flow if (user >> 48) & 1 and flow < self.build.flows else None
+        index = next((i for i, slot in enumerate(self.slots) if slot.key == key), None)
+        if index is None:
+            self.fail(f"cycle {self.cycle}: report with tuser 0x{user:x} matches no packet "
+                      f"owed")
+            return self.slots.popleft()
+        slot = self.slots[index]
+        passed = [s for s in list(self.slots)[:index]
+                  if not (s.floating or slot.floating
+                          or (s.group is not None and s.group == slot.group))]
+        if passed:
+            self.fail(f"{describe(slot)} left ahead of "
+                      f"{', '.join(describe(s) for s in passed[:4])}")
+        del self.slots[index]
+        return slot
+
     def output_beat(self, data, keep, last, user):
         self.output_beats.append((data, keep, last, user, self.cycle))
         if last:
@@ -592,7 +775,7 @@ class Env:
             if not self.slots:
                 self.fail(f"cycle {self.cycle}: report with no packet owed")
                 return
-            slot = self.slots.popleft()
+            slot = self.owed_slot(beats[0][3])
             slot.report_cycle = self.cycle
             if slot.expected is None:
                 self.fail(f"packet {slot.number}: report before its last beat was accepted")
@@ -651,7 +834,8 @@ class Env:
     # ---------------------------------------------------------------- figures
 
     def latencies(self):
-        return [slot.report_cycle - slot.last_cycle for slot in self.done]
+        """Report latency of every packet that did not pass through the reassembly buffer."""
+        return [slot.report_cycle - slot.last_cycle for slot in self.done if not slot.held]
 
 
 async def watchdog(dut, cycles, what="test"):
@@ -660,12 +844,14 @@ async def watchdog(dut, cycles, what="test"):
 
 
 async def start(dut, signatures=(), chain_limit=4, first_match=False, watchdog_cycles=400000,
-                **options):
+                reassembly=False, hold_window=None, hold_limit=None, **options):
     """Environment out of reset and configured, with signatures loaded by backdoor."""
     env = Env(dut, seed=cocotb.RANDOM_SEED, **options)
     cocotb.start_soon(watchdog(dut, watchdog_cycles))
     await env.reset()
     await env.configure(chain_limit, first_match)
+    if reassembly or hold_window is not None or hold_limit is not None:
+        await env.set_reassembly(reassembly, hold_window, hold_limit)
     for signature in signatures:
         env.table.add(signature)
     await env.backdoor()
@@ -686,18 +872,22 @@ async def finish(env, counters=True):
 
 async def check_counters(env, values):
     done = env.done
+    held = env.reassembly.holding()
     sums = {
-        "PACKETS_IN": len(done),
+        "PACKETS_IN": len(done) + len(held),
         "PACKETS_OUT": len(done),
-        "BYTES_IN": sum(len(s.expected.payload) for s in done),
+        "BYTES_IN": (sum(len(s.expected.payload) for s in done)
+                     + sum(len(s.taken.payload) for s in held)),
         "BYTES_OUT": sum(len(s.expected.payload) for s in done),
         "MATCHES": sum(s.report["count"] for s in done),
         "REPORT_OVERFLOWS": sum(s.report["overflow"] for s in done),
         "SEQUENCE_GAPS": sum(s.expected.gap for s in done),
-        "OVERSIZE_PACKETS": sum(s.expected.oversize for s in done),
+        "OVERSIZE_PACKETS": (sum(s.expected.oversize for s in done)
+                             + sum(s.taken.oversize for s in held)),
+        **env.reassembly.counters,
     }
     # Bytes past the oversize cut may or may not count as taken
-    if any(s.expected.oversize for s in done):
+    if any(s.expected.oversize for s in done) or any(s.taken.oversize for s in held):
         del sums["BYTES_IN"]
     for name, want in sums.items():
         if name in values and values[name] != want:

@@ -12,6 +12,21 @@ from dmsn_tables import (ALL_ONES, CLASS_CONSTANT, FILTER_FIELD, FILTER_WIDTH, F
 REPORT_CAP = 16
 HEADER_BYTES = 16
 ENTRY_BYTES = 4
+CARRY_BYTES = 63
+
+# Sequence arithmetic, modulo 2^32
+SEQ_MASK = 0xFFFFFFFF
+SEQ_HALF = 1 << 31
+HOLD_WINDOW_RESET = 0xFFFF
+
+
+def seq_distance(later, earlier):
+    """How far later lies past earlier, modulo 2^32."""
+    return (later - earlier) & SEQ_MASK
+
+
+def seq_after(later, earlier):
+    return 0 < seq_distance(later, earlier) < SEQ_HALF
 
 
 @dataclasses.dataclass
@@ -61,6 +76,7 @@ class Expected:
     lookups: int = 0
     generations: tuple = (0,)
     first_match: bool = False
+    held: bool = False
 
     def user(self):
         return self.flow | (self.seq << 16) | (int(self.stream) << 48) | (self.groups << 49)
@@ -78,6 +94,25 @@ class Expected:
         return min(cap, len(live)), len(live) > cap, live
 
 
+@dataclasses.dataclass
+class Taken:
+    """One packet as ingress takes it at the port, before the flow stage."""
+    flow: int
+    seq: int
+    stream: bool
+    groups: int
+    payload: bytes
+    length: int
+    faults: int
+    oversize: bool
+    zero: bool
+
+    @property
+    def end(self):
+        """TCP end of the segment, counting bytes past an oversize cut."""
+        return (self.seq + self.length) & SEQ_MASK
+
+
 class FlowContext:
     def __init__(self):
         self.valid = False
@@ -93,9 +128,13 @@ class Model:
         self.flows = [FlowContext() for _ in range(build.flows)]
         self.packets = 0
         self.class_order = sorted(range(build.classes), key=lambda c: build.class_lengths[c])
+        self.reassembly = False
+        self.hold_window = HOLD_WINDOW_RESET
 
     def reset(self):
         self.flows = [FlowContext() for _ in range(self.build.flows)]
+        self.reassembly = False
+        self.hold_window = HOLD_WINDOW_RESET
 
     # ------------------------------------------------------------ beat rules
 
@@ -131,32 +170,68 @@ class Model:
 
     # ------------------------------------------------------------ flow context
 
-    def accept(self, beats, generations=(0,), first_match=False):
-        """Run one packet through the flow stage and the scan."""
+    def port(self, beats):
+        """Take one packet's beats at the port."""
         first = beats[0]
         payload, faults = self.take(beats)
-        oversize = len(payload) > self.build.largest_packet
-        payload = payload[:self.build.largest_packet]
+        largest = self.build.largest_packet
+        zero = first.last and not first.keep & 1
+        return Taken(first.flow, first.seq, first.stream, first.groups, payload[:largest],
+                     len(payload), faults, len(payload) > largest, zero)
 
+    def tracked(self, taken):
+        return taken.stream and taken.flow < self.build.flows
+
+    def accept(self, beats, generations=(0,), first_match=False):
+        """Run one packet through the flow stage and the scan."""
+        return self.enter(self.port(beats), generations, first_match)
+
+    def enter(self, taken, generations=(0,), first_match=False, held=False):
+        """Class a packet at scanner entry, update its flow context and scan it."""
         carried = b""
         gap = False
-        tracked = first.stream and first.flow < self.build.flows
-        if tracked:
-            context = self.flows[first.flow]
-            if context.valid and first.seq == context.expected:
-                carried = context.carried
-            elif context.valid:
+        if self.tracked(taken):
+            context = self.flows[taken.flow]
+            if self.reassembly and context.valid and taken.seq != context.expected:
                 gap = True
-            context.valid = not oversize
-            context.expected = (first.seq + len(payload)) & 0xFFFFFFFF
-            context.carried = (carried + payload)[-63:]
+                self.forward_only(context, taken)
+            else:
+                if context.valid and taken.seq == context.expected:
+                    carried = context.carried
+                elif context.valid:
+                    gap = True
+                context.valid = not taken.oversize
+                context.expected = (taken.seq + len(taken.payload)) & SEQ_MASK
+                context.carried = (carried + taken.payload)[-CARRY_BYTES:]
 
-        expected = Expected(self.packets, first.flow, first.seq, first.stream, first.groups,
-                            payload, carried, gap, oversize, faults,
-                            generations=tuple(generations), first_match=first_match)
+        expected = Expected(self.packets, taken.flow, taken.seq, taken.stream, taken.groups,
+                            taken.payload, carried, gap, taken.oversize, taken.faults,
+                            generations=tuple(generations), first_match=first_match, held=held)
         self.packets += 1
         self.scan(expected)
         return expected
+
+    def forward_only(self, context, taken):
+        """Context rules with reassembly on for a valid context and a sequence gap.
+
+        A zero-byte segment and a segment behind that ends at or before the
+        expected sequence leave the context alone. One behind that ends after
+        it restarts the context at its end, and every other one (ahead but not
+        held, released, or farther than the window) restarts it as in release
+        1.1. A cut packet leaves the context invalid when it restarts it, and
+        alone when the row leaves it unchanged.
+        """
+        behind = seq_distance(context.expected, taken.seq)
+        if taken.zero:
+            restart = False
+        elif 0 < behind <= self.hold_window:
+            restart = seq_after(taken.end, context.expected)
+        else:
+            restart = True
+        if restart:
+            context.expected = taken.end
+            context.carried = taken.payload[-CARRY_BYTES:]
+            context.valid = not taken.oversize
 
     # ------------------------------------------------------------ scan
 
@@ -279,9 +354,10 @@ class Model:
 # Report images
 # ============================================================================
 
-def report_bytes(count, overflow, gap, scan_error, oversize, length, generation, entries):
+def report_bytes(count, overflow, gap, scan_error, oversize, length, generation, entries,
+                 held=False):
     header = (count | (int(overflow) << 8) | (int(gap) << 9) | (int(scan_error) << 10)
-              | (int(oversize) << 11) | (length << 16))
+              | (int(oversize) << 11) | (int(held) << 12) | (length << 16))
     image = header.to_bytes(8, "little") + generation.to_bytes(8, "little")
     for sig_id, end in entries:
         image += (sig_id | (end << 16)).to_bytes(4, "little")
@@ -296,8 +372,9 @@ def parse_report(image):
         "gap": bool((header >> 9) & 1),
         "scan_error": bool((header >> 10) & 1),
         "oversize": bool((header >> 11) & 1),
+        "held": bool((header >> 12) & 1),
         "length": (header >> 16) & 0x3FFF,
-        "reserved": (header & 0xE0) | ((header >> 12) & 0xF) | (header >> 30),
+        "reserved": (header & 0xE0) | ((header >> 13) & 0x7) | (header >> 30),
         "generation": int.from_bytes(image[8:16], "little"),
         "entries": [],
     }
@@ -317,7 +394,8 @@ def check_report(expected, report):
     count, overflow, live = expected.report(generation)
     for name, want in (("count", count), ("overflow", overflow), ("gap", expected.gap),
                        ("scan_error", expected.scan_error), ("oversize", expected.oversize),
-                       ("length", len(expected.payload)), ("reserved", 0)):
+                       ("held", expected.held), ("length", len(expected.payload)),
+                       ("reserved", 0)):
         if report[name] != want:
             problems.append(f"{name} {report[name]} expected {want}")
     entries = report["entries"]

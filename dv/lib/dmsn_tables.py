@@ -56,6 +56,9 @@ class Build:
     extension_rows: int
     largest_packet: int
     tags: int
+    held_lines: int
+    held_descriptors: int
+    hole_entries: int
 
     @property
     def classes(self):
@@ -86,9 +89,11 @@ class Build:
         return 28 * self.slots + self.row_bits + 1
 
 
-LARGE = Build("large", 32, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 16, 4096, 4096, 16, 1024, 9216, 512)
-SMALL = Build("small", 8, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 4, 1024, 4096, 16, 1024, 9216, 128)
-LAYOUT = Build("layout", 4, (2, 4), 256, 2, 16, 64, 4, 16, 1024, 16)
+LARGE = Build("large", 32, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 16, 4096, 4096, 16, 1024, 9216, 512,
+              2048, 256, 64)
+SMALL = Build("small", 8, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 4, 1024, 4096, 16, 1024, 9216, 128,
+              1024, 64, 16)
+LAYOUT = Build("layout", 4, (2, 4), 256, 2, 16, 64, 4, 16, 1024, 16, 64, 8, 4)
 BUILDS = {build.name: build for build in (LARGE, SMALL, LAYOUT)}
 
 
