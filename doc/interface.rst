@@ -231,6 +231,10 @@ the window, or context invalid
 Behind outside the window                As with reassembly off          As with reassembly off
 ======================================== =============================== ================================
 
+The zero-byte row applies at any distance. A segment cut for oversize
+leaves the context invalid in the rows that start or continue it, and
+unchanged in the rows that leave it unchanged.
+
 A segment of a flow whose held segments are being released joins the end of
 that release whatever its class, unless it has zero bytes. "Started at
 ``e``" means the context is valid with expected sequence ``e``, as when a
@@ -267,13 +271,18 @@ are then returned.
 
 The hold decision is taken three cycles after a first beat is accepted, and
 a release decision four cycles after the last beat of the segment that
-triggers it. The input withholds at least two cycles after every last beat
-(see Timing), so when a release becomes pending at most one further segment
-has been accepted and not yet decided. That segment may have to join a
-release. The reserve is therefore one largest packet of lines and one
-descriptor, and a segment is held only while, before it is taken, at least
-two largest packets of lines (288 lines in the large and small builds, 32 in
-the layout build) and two descriptors are free. A join always finds room.
+triggers it. While a segment of a flow that holds segments is between these
+points (from the second cycle after its first beat until the fifth after its
+last), ``s_axis_tready`` is low at packet boundaries, so no segment is
+accepted between the trigger of a release and its decision. A flush by
+timeout or by turning reassembly off can still meet a segment that has been
+accepted and not yet decided, and the input withholds at least two cycles
+after every last beat (see Timing), so at most one such segment exists. It
+joins the flush when it belongs to the flushed flow. The reserve is
+therefore one largest packet of lines and one descriptor, and a segment is
+held only while, before it is taken, at least two largest packets of lines
+(288 lines in the large and small builds, 32 in the layout build) and two
+descriptors are free. A join always finds room.
 
 Release
 -------
@@ -300,7 +309,9 @@ Released segments enter the scanner at the next packet boundary, ahead of
 new input, one beat a cycle, in the order in which they were held, joiners
 last. ``s_axis_tready`` is low at a packet boundary while any release is
 pending or in progress, and a packet in progress on ``s_axis`` is finished
-first. The input never waits on account of a flow that holds nothing.
+first. The input never waits on account of a flow that holds nothing, and
+waits for a segment of a flow that holds segments only until its release
+decision.
 
 A release becomes pending in the fifth cycle after the last beat of the
 scanned segment that decided it was accepted, in the fourth cycle after the
@@ -308,10 +319,11 @@ first beat of a refused segment that starts a flush, and in the cycle after
 a timeout or a CTRL write flushes an entry. A segment whose first beat is
 accepted before the release becomes pending is accepted before the decision.
 It joins the release when it belongs to the same flow, and is scanned ahead
-of the release otherwise. Because of the withhold, at most one segment is
-accepted in that way. When several flows are released together (a timeout of
-several entries, or reassembly turned off), the order of the flows is free
-and each flow's segments keep their order.
+of the release otherwise. Because the input waits for the release decision
+of a segment of a flow that holds segments, such a segment can only meet a
+flush by timeout or by a CTRL write. When releases of several flows are pending at once (a
+timeout of several entries, or reassembly turned off), the order of the
+flows is free and each flow's segments keep their order.
 
 Packet state
 ------------
@@ -902,7 +914,9 @@ n    Counter                Counts
                             (joiners included), counted at scanner entry
 23   REFUSED_HOLDS          Segments ahead within the window that were
                             not held, and segments that started a flush of
-                            their flow by refusal
+                            their flow by refusal. A segment of zero bytes,
+                            or one that joins a release already pending,
+                            is not counted
 ==== ====================== ===================================================
 
 Interrupts

@@ -218,11 +218,11 @@ package dmsn_pkg;
   localparam int HISTORY_NEEDED = 1 + (LARGEST_PACKET + LINE_BYTES - 1) / LINE_BYTES;
   localparam int HISTORY_MARGIN = HISTORY_LINES / 4;
 
-  // Reassembly admission. The hold decision is taken three cycles after
-  // acceptance and the release decision four cycles after a last beat, and
-  // the input withholds at least two cycles after every last beat, so at
-  // most one segment is accepted and undecided when a release becomes
-  // pending. A hold therefore keeps room for itself and for one joiner.
+  // Reassembly admission. The input waits at a packet boundary while a
+  // segment of a holding flow is undecided, and withholds at least two
+  // cycles after every last beat, so a flush by timeout or CTRL meets at
+  // most one undecided segment, and a refused segment joins alone. A hold
+  // therefore keeps room for itself and for one joiner.
   localparam int LARGEST_LINES = LARGEST_PACKET / LINE_BYTES;
   localparam int RESERVE_LINES = LARGEST_LINES;
   localparam int RESERVE_DESCRIPTORS = 1;

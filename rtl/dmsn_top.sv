@@ -152,6 +152,7 @@ module dmsn_top
   // Ingress and the reassembly buffer
   logic           ingress_reassembly_lookup_valid;
   logic [FLOW_BITS-1:0] ingress_reassembly_lookup_flow;
+  logic           reassembly_ingress_holding_s2;
   logic           reassembly_ingress_found;
   hole_t          reassembly_ingress_entry;
   hole_view_t     reassembly_ingress_hole;
@@ -297,6 +298,7 @@ module dmsn_top
       .ingress_history_end_info           (ingress_history_end_info),
       .ingress_reassembly_lookup_valid    (ingress_reassembly_lookup_valid),
       .ingress_reassembly_lookup_flow     (ingress_reassembly_lookup_flow),
+      .reassembly_ingress_holding_s2      (reassembly_ingress_holding_s2),
       .reassembly_ingress_found           (reassembly_ingress_found),
       .reassembly_ingress_entry           (reassembly_ingress_entry),
       .reassembly_ingress_hole            (reassembly_ingress_hole),
@@ -327,6 +329,7 @@ module dmsn_top
       .regs_config                        (regs_config),
       .ingress_reassembly_lookup_valid    (ingress_reassembly_lookup_valid),
       .ingress_reassembly_lookup_flow     (ingress_reassembly_lookup_flow),
+      .reassembly_ingress_holding_s2      (reassembly_ingress_holding_s2),
       .reassembly_ingress_found           (reassembly_ingress_found),
       .reassembly_ingress_entry           (reassembly_ingress_entry),
       .reassembly_ingress_hole            (reassembly_ingress_hole),

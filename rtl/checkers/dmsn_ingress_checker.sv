@@ -68,6 +68,8 @@ module dmsn_ingress_checker
     input tuser_in_t       user_s4,
 
     // Hold decision
+    input logic          lookup_s2,
+    input logic          reassembly_ingress_holding_s2,
     input logic          lookup_s3,
     input logic          zero_s3,
     input logic          ahead_s3,
@@ -81,6 +83,7 @@ module dmsn_ingress_checker
 
     // Release
     input logic             release_pending,
+    input logic             decision_wait_q,
     input logic             reassembly_ingress_release_valid,
     input logic             ingress_reassembly_release_ready,
     input logic             ingress_reassembly_release_valid,
@@ -424,9 +427,8 @@ module dmsn_ingress_checker
     ingress_reassembly_write_valid == (valid_s3 && divert_s3));
 
   // From the cycle after a release request until its beats start or the
-  // pending input drops, no port first beat is accepted, so none reaches
-  // stage 1 two cycles after the request. One accepted in the cycle of the
-  // request was accepted before the decision and joins or is scanned ahead.
+  // pending input drops, no port first beat is accepted. The decision wait
+  // covers the cycles before the request.
   logic release_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -456,7 +458,20 @@ module dmsn_ingress_checker
   input_waits_only_for_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
     !in_packet_q && base_ready && !release_pending && !reassembly_ingress_release_valid
-    |-> s_axis_tready);
+    && !decision_wait_q |-> s_axis_tready);
+
+  // Only a segment whose flow holds segments sets the decision wait
+  decision_wait_only_for_holding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !decision_wait_q && !(lookup_s2 && reassembly_ingress_holding_s2) |=> !decision_wait_q);
+
+  no_input_before_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decision_wait_q |-> !(accept_port && !in_packet_q));
+
+  input_waits_for_decision :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decision_wait_q && s_axis_tvalid && !in_packet_q);
 
   input_held_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -665,6 +680,8 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .divert_s4(divert_s4),
     .seq_s3(beat_s3.user.seq),
     .user_s4(beat_s4.user),
+    .lookup_s2(lookup_s2),
+    .reassembly_ingress_holding_s2(reassembly_ingress_holding_s2),
     .lookup_s3(lookup_s3),
     .zero_s3(zero_s3),
     .ahead_s3(ahead_s3),
@@ -676,6 +693,7 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .ingress_reassembly_hold(ingress_reassembly_hold),
     .ingress_reassembly_write_valid(ingress_reassembly_write_valid),
     .release_pending(release_pending),
+    .decision_wait_q(decision_wait_q),
     .reassembly_ingress_release_valid(reassembly_ingress_release_valid),
     .ingress_reassembly_release_ready(ingress_reassembly_release_ready),
     .ingress_reassembly_release_valid(ingress_reassembly_release_valid),

@@ -48,6 +48,7 @@ module dmsn_ingress
     // Reassembly buffer
     output logic                             ingress_reassembly_lookup_valid,
     output logic             [FLOW_BITS-1:0] ingress_reassembly_lookup_flow,
+    input  logic                             reassembly_ingress_holding_s2,
     input  logic                             reassembly_ingress_found,
     input  hole_t                            reassembly_ingress_entry,
     input  hole_view_t                       reassembly_ingress_hole,
@@ -137,6 +138,7 @@ module dmsn_ingress
   logic                              context_init_done;
 
   logic                              release_pending;
+  logic                              decision_wait_q;
   logic                              from_release;
   logic                              base_ready;
   logic                              accept_port;
@@ -179,7 +181,8 @@ module dmsn_ingress
   assign base_ready = ready_q && init_done && (credits_q != '0) && (debt_q == '0) && lines_ready;
   assign s_axis_tready = base_ready
                        && (in_packet_q ? !packet_released_q
-                                       : !release_pending && !reassembly_ingress_release_valid);
+                                       : !release_pending && !reassembly_ingress_release_valid
+                                         && !decision_wait_q);
   assign ingress_reassembly_release_ready = base_ready && (!in_packet_q || packet_released_q);
   assign accept_port = s_axis_tvalid && s_axis_tready;
   assign accept_release = reassembly_ingress_release_valid && ingress_reassembly_release_ready;
@@ -433,6 +436,19 @@ module dmsn_ingress
       .context_ingress_after_valid_s4   (after_valid_s4),
       .context_ingress_after_seq_s4     (after_seq_s4)
   );
+
+  // A port segment of a flow that holds segments keeps the input at the
+  // packet boundary from its stage 2 until its last beat has passed stage 4,
+  // so no segment is accepted between a release trigger and its decision.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_wait_q <= 1'b0;
+    end else if (lookup_s2 && reassembly_ingress_holding_s2) begin
+      decision_wait_q <= 1'b1;
+    end else if (valid_s4 && beat_s4.last && !beat_s4.released) begin
+      decision_wait_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

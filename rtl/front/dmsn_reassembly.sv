@@ -13,6 +13,7 @@ module dmsn_reassembly
     // Hole lookup at ingress stage 1, answered at stage 3
     input  logic                       ingress_reassembly_lookup_valid,
     input  logic       [FLOW_BITS-1:0] ingress_reassembly_lookup_flow,
+    output logic                       reassembly_ingress_holding_s2,
     output logic                       reassembly_ingress_found,
     output hole_t                      reassembly_ingress_entry,
     output hole_view_t                 reassembly_ingress_hole,
@@ -153,6 +154,8 @@ module dmsn_reassembly
     entry_s3 <= entry_s2;
   end
 
+  assign reassembly_ingress_holding_s2 = found_s2 && entry_valid_q[entry_s2]
+                                       && !entry_releasing_q[entry_s2];
   assign reassembly_ingress_found = found_s3 && entry_valid_q[entry_s3];
   assign reassembly_ingress_entry = entry_s3;
   assign reassembly_ingress_hole.releasing = entry_releasing_q[entry_s3];

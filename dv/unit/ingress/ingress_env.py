@@ -26,6 +26,7 @@ class BufferStub:
         self.settings = settings
         self.entries = {}
         self.lookups = collections.deque([None, None])
+        self.holding_s2 = False
         self.writing = None
         self.reading = None
         self.beats = collections.deque()
@@ -58,6 +59,10 @@ class BufferStub:
         found = lookup is not None and lookup in self.entries
         entry = self.entries.get(lookup, {}) if found else {}
         dut.reassembly_ingress_found.value = int(found)
+        near = self.lookups[1]
+        self.holding_s2 = (near is not None and near in self.entries
+                           and not self.entries[near]["releasing"])
+        dut.reassembly_ingress_holding_s2.value = int(self.holding_s2)
         dut.reassembly_ingress_entry.value = lookup if found else 0
         dut.reassembly_ingress_hole.value = pack(
             {"releasing": int(entry.get("releasing", False)), "start": entry.get("start", 0),
@@ -194,6 +199,8 @@ class IngressEnv:
         self.tb_free_lines = self.build.history_lines
         self.tb_free_tags = self.build.tags
         self.tb_debt = 0
+        self.tb_wait = False
+        self.last_pipe = collections.deque([False] * 4)
         self.tb_in_packet = False
         self.tb_packet_bytes = 0
         self.tb_cut = False
@@ -224,7 +231,8 @@ class IngressEnv:
                      "collector_ingress_credit", "release_ingress_tag_free",
                      "release_ingress_lines_free_valid", "release_ingress_lines_free_count",
                      "release_ingress_report_beat", "regs_ingress_reassembly_enable",
-                     "reassembly_ingress_found", "reassembly_ingress_entry",
+                     "reassembly_ingress_holding_s2", "reassembly_ingress_found",
+                     "reassembly_ingress_entry",
                      "reassembly_ingress_hole", "reassembly_ingress_room_new",
                      "reassembly_ingress_room_append", "reassembly_ingress_release_pending",
                      "reassembly_ingress_release_valid", "reassembly_ingress_release_beat"):
@@ -379,6 +387,14 @@ class IngressEnv:
             if (accept and beat.last) or (released and offered[1].last):
                 self.tb_debt += build.header_beats + 1
 
+            # Decision wait: from a holding flow's stage 2 to its last beat's stage 4
+            last_at_s4 = self.last_pipe.popleft()
+            self.last_pipe.append(bool(accept and beat.last))
+            if self.stub.holding_s2:
+                self.tb_wait = True
+            elif last_at_s4:
+                self.tb_wait = False
+
     # ------------------------------------------------------------ acceptance
 
     def may_open(self):
@@ -400,7 +416,7 @@ class IngressEnv:
         if self.tb_in_packet:
             allowed = terms and not self.tb_released
         else:
-            allowed = terms and not pending and not offered
+            allowed = terms and not pending and not offered and not self.tb_wait
         if ready:
             assert allowed, (f"cycle {self.cycle}: tready high with credits {self.tb_credits} "
                              f"debt {self.tb_debt} lines {self.tb_free_lines} "

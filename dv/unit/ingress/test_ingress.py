@@ -358,14 +358,15 @@ async def short_held_segments_back_to_back(dut):
         ends[flow] = (ends[flow] + size) & 0xFFFFFFFF
     await env.drain()
     env.check()
-    # The segment right behind each fill is decided after it and joins
+    # The segment right behind each fill waits for the release decision, so
+    # it never joins and is scanned after the released ones with carry
     counts = env.model.counts
     joins = [request["op"] for request in env.model.holds].count(1)
-    assert joins == 3
-    assert counts["RELEASED_SEGMENTS"] == 12 and counts["FLUSHED_SEGMENTS"] == 0
+    assert joins == 0
+    assert counts["RELEASED_SEGMENTS"] == 9 and counts["FLUSHED_SEGMENTS"] == 0
     assert counts["SEQUENCE_GAPS"] == 0
     released = [start for start in env.model.starts if start["held"]]
-    assert len(released) == 12 and all(start["carried"] > 0 for start in released)
+    assert len(released) == 9 and all(start["carried"] > 0 for start in released)
 
 
 @cocotb.test()
@@ -487,7 +488,8 @@ async def behind_and_zero_byte_rows(dut):
 @cocotb.test()
 async def released_beats_through_arbiter(dut):
     """Releases win the packet boundary, take the map in force, and carry
-    the oversize flag; a segment decided behind its trigger joins."""
+    the oversize flag; a segment offered right behind its trigger waits for
+    the release decision and is scanned after the release."""
     env = await started(dut, 60000, valid_rate=1.0, credit_rate=1.0, report_beat_rate=0.0)
     build = env.build
     random = env.random
@@ -503,8 +505,8 @@ async def released_beats_through_arbiter(dut):
     env.generation = 77
     env.filter_map = random.getrandbits(build.filter_bits * build.classes)
 
-    # The fill, then at once a segment of the same flow (joins) and
-    # traffic of other flows that waits for the release
+    # The fill, then at once a segment of the same flow and traffic of
+    # other flows, all of which wait for the release
     env.send(segment(build, text(random, 20), flow=2, seq=50))
     env.send(segment(build, text(random, 7), flow=2, seq=70 + len(big) + 30))
     for index in range(20):
@@ -514,8 +516,8 @@ async def released_beats_through_arbiter(dut):
     env.check()
     counts = env.model.counts
     assert counts["OVERSIZE_PACKETS"] == 1
-    assert counts["RELEASED_SEGMENTS"] == 3, counts
-    assert [request["op"] for request in env.model.holds] == [0, 0, 1]
+    assert counts["RELEASED_SEGMENTS"] == 2, counts
+    assert [request["op"] for request in env.model.holds] == [0, 0]
     released = [index for index, start in enumerate(env.model.starts) if start["held"]]
     assert env.model.ends[released[0]]["oversize"] == 1
     assert env.model.starts[released[1]]["carried"] == 0
