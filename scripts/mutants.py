@@ -170,10 +170,13 @@ def apply(row, folder):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
 
-    # A line moved by edits elsewhere in the file is found near its old place
+    # A line moved by edits elsewhere in the file is found near its old place,
+    # or anywhere in the file when it is the only line with that text
     if index >= len(lines) or lines[index].strip() != row["old"]:
         nearby = [place for place in range(max(0, index - 40), min(len(lines), index + 41))
                   if lines[place].strip() == row["old"]]
+        if len(nearby) != 1:
+            nearby = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
         if len(nearby) != 1:
             return False
         index = nearby[0]
