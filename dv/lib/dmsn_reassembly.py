@@ -185,12 +185,17 @@ class Reassembly:
 
     def classify(self, segment):
         build = self.build
-        if not (self.enabled and segment.stream and segment.flow < build.flows):
+        if not (segment.stream and segment.flow < build.flows):
             return SCAN
         hole = self.holes.get(segment.flow)
-        self.check_timeout(segment, hole)
+
+        # A flow whose held segments are being released keeps its order,
+        # also after reassembly has been turned off
         if hole is not None and hole.release is not None:
             return SCAN if segment.zero else JOIN
+        if not self.enabled:
+            return SCAN
+        self.check_timeout(segment, hole)
         context = self.model.flows[segment.flow]
         if not context.valid or segment.seq == context.expected or segment.zero:
             return SCAN

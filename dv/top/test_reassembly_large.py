@@ -104,11 +104,10 @@ async def random_reordering(dut):
             del pending[flow]
     await settle(env, "random reordering")
 
-    # A segment that joins a release while ahead of the filled hole is scanned
-    # with the gap flag, and so are the segments it overtook. Every other flow
-    # must read exactly as in-order arrival.
-    broken = {slot.segment.flow for slot in env.done
-              if slot.segment.release == "flush" or slot.expected.gap}
+    # A flow flushed by a refusal is checked against the model alone. Every
+    # other flow must read exactly as in-order arrival, because no segment
+    # is accepted between a fill and its release decision.
+    broken = {slot.segment.flow for slot in env.done if slot.segment.release == "flush"}
     clean = [stream for stream in streams if stream.flow not in broken]
     env.dut._log.info(f"counters {env.reassembly.counters}, {len(clean)} of {len(streams)} "
                       f"flows without a flush or a gap")

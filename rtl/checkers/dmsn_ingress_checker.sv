@@ -585,6 +585,11 @@ module dmsn_ingress_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_REFUSE_JOIN));
 
+  cover_ingress_off_join :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_REFUSE_JOIN)
+    && !regs_ingress_reassembly_enable);
+
   cover_ingress_refused_no_entry :
   cover property (@(posedge clk) disable iff (!rst_n)
     lookup_s3 && !found && ahead_s3 && !reassembly_ingress_room_new);

@@ -490,6 +490,7 @@ module dmsn_ingress
   logic hold_append;
   logic joins;
   logic refuse_join;
+  logic off_join;
   logic refused;
   logic divert_first;
   logic packet_divert_q;
@@ -501,8 +502,12 @@ module dmsn_ingress
   assign joins = found && reassembly_ingress_hole.releasing && !zero_s3;
   assign hold_new = lookup_s3 && !found && ahead_s3 && reassembly_ingress_room_new;
   assign hold_append = holding && ahead_s3 && contiguous && reassembly_ingress_room_append;
-  assign refuse_join = holding && ahead_any_s3 && !hold_append;
-  assign refused = refuse_join || (lookup_s3 && !found && ahead_s3 && !hold_new);
+  // With reassembly off, a segment of a flow that still holds segments
+  // flushes them and joins, so it never overtakes them
+  assign off_join = holding && !regs_ingress_reassembly_enable && !zero_s3;
+  assign refuse_join = holding && ((ahead_any_s3 && !hold_append) || off_join);
+  assign refused = (holding && ahead_any_s3 && !hold_append)
+                 || (lookup_s3 && !found && ahead_s3 && !hold_new);
   assign divert_first = joins || hold_new || hold_append || refuse_join;
   assign divert_s3 = valid_s3 && (beat_s3.first ? divert_first : packet_divert_q);
 
