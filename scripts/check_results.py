@@ -25,53 +25,62 @@ def known_failures(path):
     return names
 
 
+def judge(path, known, pattern=ERROR_PATTERN):
+    """Passed cases, listed known failures and failures of one test.
+
+    The test's log is the sim.log beside its results file, and every line of
+    it that matches pattern is an error of the test's assertions.
+    """
+    passed, listed, failures = 0, [], []
+    try:
+        cases = list(ElementTree.parse(path).getroot().iter("testcase"))
+    except FileNotFoundError:
+        return 0, [], [f"{path}: no results file (simulation did not run)"]
+    except (OSError, ElementTree.ParseError) as error:
+        return 0, [], [f"{path}: results file not read ({error})"]
+    for case in cases:
+        test = f"{case.get('classname')}.{case.get('name')}"
+        if case.find("failure") is not None or case.find("error") is not None:
+            if test in known:
+                listed.append(test)
+            else:
+                failures.append(f"FAIL {test}")
+        elif case.find("skipped") is not None:
+            failures.append(f"SKIPPED {test}")
+        else:
+            passed += 1
+    if not cases:
+        failures.append(f"{path}: no test executed")
+
+    log = path.parent / "sim.log"
+    errors = [line for line in log.read_text(errors="replace").splitlines()
+              if pattern.search(line)] if log.exists() else ["no simulator log"]
+    if errors:
+        test = f"{path.parent.name}.assertions"
+        if test in known:
+            listed.append(test)
+        else:
+            failures.append(f"FAIL {test}: {len(errors)} simulator errors, first: "
+                            f"{errors[0].strip()}")
+    return passed, listed, failures
+
+
 def main():
     known = known_failures(pathlib.Path(sys.argv[1]))
-    passed = failed = listed = 0
-    bad = []
+    passed, listed, bad = 0, 0, []
     for name in sys.argv[2:]:
-        path = pathlib.Path(name)
-        if not path.exists():
-            bad.append(f"{name}: no results file (simulation did not run)")
-            failed += 1
-            continue
-        cases = ElementTree.parse(path).getroot().iter("testcase")
-        count = 0
-        for case in cases:
-            count += 1
-            test = f"{case.get('classname')}.{case.get('name')}"
-            if case.find("failure") is not None or case.find("error") is not None:
-                if test in known:
-                    listed += 1
-                    print(f"KNOWN ISSUE {test}")
-                else:
-                    failed += 1
-                    bad.append(f"FAIL {test}")
-            elif case.find("skipped") is not None:
-                failed += 1
-                bad.append(f"SKIPPED {test}")
-            else:
-                passed += 1
-        if count == 0:
-            failed += 1
-            bad.append(f"{name}: no test executed")
-        log = path.parent / "sim.log"
-        errors = [line for line in log.read_text(errors="replace").splitlines()
-                  if ERROR_PATTERN.search(line)] if log.exists() else ["no simulator log"]
-        if errors:
-            test = f"{path.parent.name}.assertions"
-            if test in known:
-                listed += 1
-                print(f"KNOWN ISSUE {test}")
-            else:
-                failed += 1
-                bad.append(f"FAIL {test}: {len(errors)} simulator errors, first: {errors[0]}")
+        count, known_seen, failures = judge(pathlib.Path(name), known)
+        passed += count
+        listed += len(known_seen)
+        bad += failures
+        for test in known_seen:
+            print(f"KNOWN ISSUE {test}")
     for line in bad:
         print(line)
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {len(bad)} failed")
     if listed:
         print(f"{listed} known issues failed as listed")
-    return 1 if failed or not passed else 0
+    return 1 if bad or not passed else 0
 
 
 if __name__ == "__main__":

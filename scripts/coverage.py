@@ -19,7 +19,8 @@ import shutil
 import subprocess
 import sys
 import time
-import xml.etree.ElementTree as ElementTree
+
+import check_results
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 OUT = pathlib.Path(os.environ.get("BUILD_DIR") or "build") / "coverage"
@@ -31,10 +32,12 @@ HEADER = "# SystemC::Coverage-3"
 
 # Assertion failures must not stop the run, so the error limit is raised and
 # the errors are counted from the log after the test. The model starts from
-# random values, seeded per test.
+# random values, seeded per test. The model exits 1 after any error, so only
+# a signal counts as a crash.
 VERILATOR_ARGS = ["--coverage-line", "--coverage-user", "--assert", "--timing",
                   "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+error+limit+100000"]
+VERILATOR_ERROR = re.compile("%Error")
 
 
 @dataclasses.dataclass
@@ -47,6 +50,9 @@ class Test:
     seed: int
     result: str = "not run"
     detail: str = ""
+    passed: int = 0
+    listed: int = 0
+    failed: int = 0
     seconds: float = 0.0
     coverage: pathlib.Path | None = None
 
@@ -142,41 +148,27 @@ def run_test(test, timeout, known):
                *RUN_ARGS]
     with open(folder / "sim.log", "w") as stream:
         try:
-            subprocess.run(command, cwd=folder, env=env, stdout=stream,
-                           stderr=subprocess.STDOUT, timeout=timeout)
+            status = subprocess.run(command, cwd=folder, env=env, stdout=stream,
+                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
-            test.result, test.detail = "timeout", f"stopped after {timeout} s"
+            test.result, test.detail, test.failed = "timeout", f"stopped after {timeout} s", 1
     test.seconds = time.monotonic() - start
     if test.result != "timeout":
-        judge(test, folder, known)
+        judge(test, folder, known, status)
     return test
 
 
-def judge(test, folder, known):
-    """Set the result from the results file and the assertion errors."""
-    failures, listed, cases = [], [], 0
-    try:
-        root = ElementTree.parse(folder / "results.xml").getroot()
-    except (OSError, ElementTree.ParseError):
-        root = ElementTree.Element("testsuites")
-    for case in root.iter("testcase"):
-        cases += 1
-        name = f"{case.get('classname')}.{case.get('name')}"
-        if case.find("failure") is not None or case.find("error") is not None:
-            (listed if name in known else failures).append(name)
-        elif case.find("skipped") is not None:
-            failures.append(f"{name} skipped")
-    errors = [line.strip() for line in (folder / "sim.log").read_text(errors="replace")
-              .splitlines() if "%Error" in line]
-    if errors:
-        name = f"{test.name}.assertions"
-        (listed if name in known else failures).append(f"{len(errors)} errors: {errors[0]}")
-    if not cases:
-        test.result, test.detail = "no result", "no test case ran"
-    elif failures:
+def judge(test, folder, known, status):
+    """Set the result as check_results.py judges it, then require coverage data."""
+    test.passed, listed, failures = check_results.judge(folder / "results.xml", known,
+                                                         VERILATOR_ERROR)
+    if status < 0:
+        failures.insert(0, f"simulator killed by signal {-status}")
+    test.listed, test.failed = len(listed), len(failures)
+    if failures:
         test.result, test.detail = "fail", "; ".join(failures)
     elif not (folder / "coverage.dat").exists():
-        test.result, test.detail = "no data", "no coverage.dat written"
+        test.result, test.detail, test.failed = "no data", "no coverage.dat written", 1
     else:
         test.result = "known issue" if listed else "pass"
         test.detail = "; ".join(listed)
@@ -281,7 +273,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--only", default="", help="run only these test names")
+    parser.add_argument("--known", help=f"known failing test cases (default {KNOWN})")
     args = parser.parse_args()
+    known = check_results.known_failures(pathlib.Path(args.known).resolve() if args.known
+                                         else ROOT / KNOWN)
     os.chdir(ROOT)
     start = time.monotonic()
 
@@ -296,7 +291,6 @@ def main():
     if unknown or not tests:
         print(f"COVERAGE FAIL no registered test {' '.join(sorted(unknown))}".rstrip())
         return 1
-    known = {line.split("#", 1)[0].strip() for line in KNOWN.read_text().splitlines()} - {""}
     exclusions = read_exclusions(EXCLUSIONS)
 
     # One model per toplevel and file list, the largest first
@@ -315,7 +309,7 @@ def main():
             error = future.result()
             for test in builds[future]:
                 if error:
-                    test.result, test.detail = "not built", error
+                    test.result, test.detail, test.failed = "not built", error, 1
                 else:
                     running.append(pool.submit(run_test, test, args.timeout, known))
         for future in running:
@@ -325,6 +319,10 @@ def main():
     for test in tests:
         print(f"{test.name:<26} {test.top:<18} {test.result:<12} {test.seconds:7.0f}  "
               f"{test.detail[:160]}")
+    print(f"{sum(test.passed for test in tests)} passed, "
+          f"{sum(test.failed for test in tests)} failed")
+    if any(test.listed for test in tests):
+        print(f"{sum(test.listed for test in tests)} known issues failed as listed")
     print()
 
     # Merge, then figures from verilator_coverage
@@ -377,6 +375,8 @@ def main():
     bad = [test.name for test in tests if test.result not in ("pass", "known issue")]
     if bad:
         problems.append(f"{len(bad)} of {len(tests)} tests did not pass: " + " ".join(bad))
+    if not sum(test.passed for test in tests):
+        problems.append("no test case passed")
     if unmeasured:
         problems.append("RTL files not measured: " + " ".join(unmeasured))
     percent = {}
