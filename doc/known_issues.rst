@@ -114,9 +114,23 @@ Suffix replay                                   Payload that repeats a loaded cl
 Large-build line rate margin                    The large build accepts 98.69% of beats on the
                                                 line-rate workload and 98.61% with random keys
                                                 in both banks, under 0.7 points above the
-                                                target. The 99.34% that release 1.0 reported
-                                                for the first is not reproduced by the release
-                                                1.0 sources either, which give 98.69%
+                                                target. All 262 refused cycles of the 20,000
+                                                measured are withheld for report debt, and
+                                                collector credit, the output, history lines
+                                                and packet tags refuse none. Each of the 132
+                                                packets accepted withholds two cycles, one for
+                                                its report header beat and a fixed one that
+                                                lets a report backlog drain, and the fixed
+                                                cycles alone cost 0.66 points. The fixed cycle
+                                                is kept, because the all-hit latency of
+                                                back-to-back one-beat packets (DR-18) and the
+                                                reassembly hold pipeline (a hole entry made by
+                                                one segment seen by the next, at most one
+                                                undecided segment at a flush) rely on at least
+                                                two cycles between packets. The 99.34% that
+                                                release 1.0 reported for the first figure is
+                                                not reproduced by the release 1.0 sources
+                                                either, which give 98.69%
                                                 (``make test-top_line_rate_large``,
                                                 ``make test-top_line_rate_keys_large``)
 Clear under a stream of sets                    A background clear yields the write port to
@@ -132,10 +146,6 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Key write with no strobe                        A key write to a free bank with every write
-                                                strobe low is accepted, changes no key word and
-                                                still flushes the descriptor prefetch. No test
-                                                drives it
 Continuous integration time                     A clean clone runs ``.ci/run`` in 48 minutes on
                                                 8 cores, against an aim of half an hour. The
                                                 coverage stage takes 26 minutes, because it runs

@@ -353,6 +353,10 @@ filter's clear completes                    top_rotation (rotate_all_classes)
 Key write with a REBUILD and its INSERTs    top_keys (prefetched_rehash), command        ``key_flush_with_prefetch``,
 already prefetched: every INSERT hashed     (key_flush_refetch)                          ``key_flush_while_executing``
 with the new key
+Key write with every strobe low to a free   top_keys (key_write_no_strobe)               --
+bank answered OKAY, with no key word
+changed and the prefetched INSERTs fetched
+again
 KEY_STATUS fields, key words write-only,    top_keys (key_status_fields), regs           --
 key word layout and strobes                 (key_word_layout, key_write_accept_refuse)
 Background clear with writes to other       bloom (background_clear,                     ``set_during_clear``,

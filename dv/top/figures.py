@@ -18,6 +18,8 @@ LATENCY_DRAM = 250
 LATENCY_PACKETS = 1200
 FILLS_IN_FLIGHT = {"large": 32, "small": 16}
 RETIRE_TARGET = 1.0
+FIRST_BEAT_LINES = 2
+REFUSAL_CAUSES = ("debt", "credit", "output", "lines", "tags", "release_pending", "other")
 
 
 # ============================================================================
@@ -69,6 +71,64 @@ def record_indices(signatures):
 # Line rate
 # ============================================================================
 
+async def watch_refusals(env, counts):
+    """Count the refused input cycles by cause, and the report beats that add debt.
+
+    A refused cycle counts once, under the first cause that holds in this
+    order: report debt, collector credit, output behind (m_axis_tready low or
+    the output FIFO full), history lines, packet tags, release pending, other.
+    The output comes ahead of lines and tags, because both are freed only as
+    packets leave. Other holds the remaining terms (ready_q, init_done and
+    scan enable).
+    """
+    dut = env.dut
+    ingress = dut.u_top.u_ingress
+    output_fifo = dut.u_top.u_release.u_egress.u_out
+    # Designs without reassembly have no release pending term
+    try:
+        release_pending = ingress.release_pending
+    except AttributeError:
+        release_pending = None
+    counts["release_pending"] = 0 if release_pending is not None else None
+
+    edge = RisingEdge(dut.clk)
+    while True:
+        await edge
+        counts["report_beats"] += int(ingress.release_ingress_report_beat.value)
+        if not int(dut.s_axis_tvalid.value) or int(dut.s_axis_tready.value):
+            continue
+        if int(ingress.debt_q.value):
+            cause = "debt"
+        elif not int(ingress.credits_q.value):
+            cause = "credit"
+        elif not int(dut.m_axis_tready.value) or not int(output_fifo.push_ready.value):
+            cause = "output"
+        elif not int(ingress.lines_ready.value):
+            # Inside a packet lines_ready is low only with no line free
+            if int(ingress.free_lines_q.value) < FIRST_BEAT_LINES:
+                cause = "lines"
+            elif not int(ingress.free_tags_q.value):
+                cause = "tags"
+            else:
+                cause = "other"
+        elif release_pending is not None and int(release_pending.value):
+            cause = "release_pending"
+        else:
+            cause = "other"
+        counts[cause] += 1
+
+
+def refusal_text(counts, valid):
+    """Refused cycles by cause, each as a count and a share of the valid cycles."""
+    causes = [name for name in REFUSAL_CAUSES if counts.get(name) is not None]
+    parts = [f"{name}={counts[name]} ({100 * counts[name] / max(1, valid):.2f}%)"
+             for name in causes]
+    found = ",".join(causes)
+    if counts.get("release_pending") is None:
+        found += " (no release_pending term)"
+    return " ".join(parts) + f" causes={found}"
+
+
 async def line_rate(dut, workload="standard", latency=250, cycles=LINE_RATE_CYCLES):
     wall = time.time()
     rng = random.Random(cocotb.RANDOM_SEED + 11)
@@ -92,10 +152,15 @@ async def line_rate(dut, workload="standard", latency=250, cycles=LINE_RATE_CYCL
         length = rng.randint(64, 9216)
         env.send_segment(rng.randrange(flows), rng.randbytes(length))
         queued += length
+    refusals = dict.fromkeys(REFUSAL_CAUSES, 0) | {"report_beats": 0}
+    monitor = cocotb.start_soon(watch_refusals(env, refusals))
     start_valid, start_accepted = env.valid_cycles, env.accepted_cycles
+    start_packets = env.packets_sent
     await ClockCycles(dut.clk, cycles)
+    monitor.cancel()
     valid = env.valid_cycles - start_valid
     accepted = env.accepted_cycles - start_accepted
+    packets = env.packets_sent - start_packets
     figure = accepted / max(1, valid)
 
     # Let the packet in progress finish, then drop the rest
@@ -108,6 +173,10 @@ async def line_rate(dut, workload="standard", latency=250, cycles=LINE_RATE_CYCL
           f"accepted={100 * figure:.2f}% cycles={cycles} valid={valid} "
           f"candidates={values['CANDIDATES']} fetched={values['RECORDS_FETCHED']} "
           f"misses={values['CACHE_MISSES']} wall={time.time() - wall:.0f}s")
+    refused = sum(refusals[name] or 0 for name in REFUSAL_CAUSES)
+    print(f"LINE_RATE_REFUSED build={build.name} workload={workload} "
+          f"refused={refused} port_refused={valid - accepted} {refusal_text(refusals, valid)} "
+          f"packets={packets} extra_report_beats={refusals['report_beats']}")
     if valid < cycles - 10:
         raise AssertionError(f"source valid in only {valid} of {cycles} cycles")
     if figure < LINE_RATE_TARGET:

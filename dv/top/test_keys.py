@@ -2,15 +2,18 @@
 # test_keys.py : key bank writes, refusals and rehashing, small build
 # ============================================================================
 
+import dataclasses
 import random
 
 import cocotb
 from cocotb.triggers import ClockCycles
+from cocotbext.axi.axil_channels import AxiLiteAWTransaction, AxiLiteWTransaction
 
-from dmsn_env import KEY_STATUS, RING_CONSUMER, STATUS, Env, finish, start, watchdog
-from dmsn_tables import (FAMILY_A, FAMILY_B, KEY_WORDS, SMALL, Signature, insert_descriptor,
-                         keyed_filter_indices, random_key, rebuild_descriptor, rebuild_images,
-                         swap_descriptor)
+from dmsn_env import (KEY_BASE, KEY_STATUS, RING_CONSUMER, STATUS, Env, finish, start,
+                      watchdog)
+from dmsn_tables import (FAMILY_A, FAMILY_B, KEY_FIELD, KEY_WORDS, SMALL, Signature,
+                         insert_descriptor, keyed_filter_indices, random_key,
+                         rebuild_descriptor, rebuild_images, swap_descriptor)
 from keyed import (BANK_NAMES, CLEAR_CYCLES, keyed_line_rate, load_key, noisy_key, rotate,
                    read_between, watch_ring_reads)
 from test_command import random_signatures
@@ -274,12 +277,20 @@ async def bank_free_after_clear(dut):
 # Key write with INSERTs in the prefetch buffer
 # ============================================================================
 
-@cocotb.test()
-async def prefetched_rehash(dut):
-    env, rng = await keyed_env(dut, 5)
-    env.dram.latency_by_id[63] = 24
-    await load_key(env, FAMILY_A, random_key(rng))
-    await load_key(env, FAMILY_B, random_key(rng))
+@dataclasses.dataclass
+class HeldRebuild:
+    rebuilt_class: int
+    signatures: list
+    keys: list
+    inserts: list
+    swap_index: int
+    reads: list
+    monitor: object
+
+
+async def hold_rebuild(env, rng):
+    """Load every class, then leave a class 5 rebuild into B in the prefetch buffer."""
+    dut = env.dut
     side_class, rebuilt_class = 6, 5
     others = spread(rng, 24, (1, 2, 3, 4, 7), first_id=1)
     side = spread(rng, 2, (side_class,), first_id=50)
@@ -317,12 +328,40 @@ async def prefetched_rehash(dut):
                                  "waited, so the case does not reach the prefetch buffer")
         await ClockCycles(dut.clk, 8)
     await ClockCycles(dut.clk, 2 * env.dram.latency_by_id[63])
+    return HeldRebuild(rebuilt_class, rebuilt + side + others, keys, inserts, swap_index,
+                       reads, monitor)
+
+
+async def finish_held_rebuild(env, held, last_issue):
+    """Let the rebuild run, and require every INSERT fetched again after last_issue."""
+    env.table.rebuild(held.rebuilt_class, FAMILY_B)
+    for key in held.keys:
+        env.table.insert(held.rebuilt_class, key)
+    env.table.swap()
+
+    env.input_pause = 0.1
+    await env.wait_ring()
+    held.monitor.cancel()
+    refetched = [n for n, address in enumerate(held.inserts)
+                 if not read_between(held.reads, address, last_issue)]
+    env.dut._log.info(f"INSERTs fetched again after cycle {last_issue}: "
+                      f"{len(held.inserts) - len(refetched)} of {len(held.inserts)}")
+    if refetched:
+        env.fail(f"INSERTs {refetched} not fetched again after the key write")
+
+
+@cocotb.test()
+async def prefetched_rehash(dut):
+    env, rng = await keyed_env(dut, 5)
+    env.dram.latency_by_id[63] = 24
+    await load_key(env, FAMILY_A, random_key(rng))
+    await load_key(env, FAMILY_B, random_key(rng))
+    held = await hold_rebuild(env, rng)
 
     # New bank B key with every INSERT prefetched and the REBUILD not yet run
-    key_cycle = env.cycle
     new_b = random_key(rng)
     for stale in env.table.keys:
-        if not stale_misses(env.build, keys, stale, new_b):
+        if not stale_misses(env.build, held.keys, stale, new_b):
             raise AssertionError("an older key sets every bit the new one probes, so a "
                                  "missing flush would go unseen")
     answers = await env.write_key(FAMILY_B, new_b[:-1])
@@ -332,27 +371,63 @@ async def prefetched_rehash(dut):
         raise AssertionError(f"bank B refused words "
                              f"{[i for i, ok in enumerate(answers) if not ok]} with no "
                              f"family B filter holding bits")
-    if await env.read(RING_CONSUMER) != swap_index:
+    if await env.read(RING_CONSUMER) != held.swap_index:
         raise AssertionError("the SWAP ahead of the REBUILD completed during the key write")
-    env.table.rebuild(rebuilt_class, FAMILY_B)
-    for key in keys:
-        env.table.insert(rebuilt_class, key)
-    env.table.swap()
-
-    env.input_pause = 0.1
-    await env.wait_ring()
-    monitor.cancel()
-    refetched = [n for n, address in enumerate(inserts)
-                 if not read_between(reads, address, last_issue)]
-    dut._log.info(f"INSERTs fetched before the key write at cycle {key_cycle} and again "
-                  f"after cycle {last_issue}: {len(inserts) - len(refetched)} of "
-                  f"{len(inserts)}")
-    if refetched:
-        env.fail(f"INSERTs {refetched} not fetched again after the key write")
+    await finish_held_rebuild(env, held, last_issue)
 
     # Without the flush the INSERTs keep indexes hashed with the old bank B key,
     # so the new filter lacks the keys' bits under the new key and their matches are lost.
-    await scan_and_expect(env, rng, rebuilt + side + others, "after the rehashed rebuild")
+    await scan_and_expect(env, rng, held.signatures, "after the rehashed rebuild")
+    await ClockCycles(dut.clk, 2 * CLEAR_CYCLES)
+    env.compare_tables()
+    await env.check_key_status("after the rebuild into B")
+
+
+# ============================================================================
+# Key write with every strobe low
+# ============================================================================
+
+async def write_without_strobes(env, bank, index, word):
+    """One key word write with every write strobe low, returning BRESP."""
+    channels = env.axil.write_if
+    await channels.aw_channel.send(AxiLiteAWTransaction(awaddr=KEY_BASE[bank] + 4 * index))
+    await channels.w_channel.send(AxiLiteWTransaction(wdata=word, wstrb=0))
+    return int((await channels.b_channel.recv()).bresp)
+
+
+@cocotb.test()
+async def key_write_no_strobe(dut):
+    env, rng = await keyed_env(dut, 7)
+    env.dram.latency_by_id[63] = 24
+    await load_key(env, FAMILY_A, random_key(rng))
+    await load_key(env, FAMILY_B, random_key(rng))
+    held = await hold_rebuild(env, rng)
+
+    # Word data that would move a rebuilt key's bits if it were written
+    index = rng.randrange(2 * SMALL.class_lengths[held.rebuilt_class])
+    kept = list(env.table.keys[FAMILY_B])
+    written = list(kept)
+    while ((written[index] ^ kept[index]) & KEY_FIELD) == 0:
+        written[index] = rng.getrandbits(32)
+    if not stale_misses(env.build, held.keys, kept, written):
+        raise AssertionError(f"key word {index} written whole would set the same bits, so "
+                             f"a change of key would go unseen")
+
+    # Free bank B, so the write is accepted, changes nothing and flushes the prefetch
+    status = await env.key_status()
+    if status["in_use"][FAMILY_B]:
+        raise AssertionError(f"bank B in use before the write: {status_text(status)}")
+    last_issue = env.cycle
+    response = await write_without_strobes(env, FAMILY_B, index, written[index])
+    if response != 0:
+        env.fail(f"key word {index} written with no strobe answered {response}, not OKAY")
+    if await env.read(RING_CONSUMER) != held.swap_index:
+        raise AssertionError("the SWAP ahead of the REBUILD completed during the key write")
+    await finish_held_rebuild(env, held, last_issue)
+
+    # The host view keeps the old bank B key, so the filter comparison shows
+    # which key the refetched INSERTs were hashed with
+    await scan_and_expect(env, rng, held.signatures, "after the write with no strobe")
     await ClockCycles(dut.clk, 2 * CLEAR_CYCLES)
     env.compare_tables()
     await env.check_key_status("after the rebuild into B")
