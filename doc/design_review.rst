@@ -133,3 +133,68 @@ DR-23  The budget counted keyed products for one    serious  Both families are b
        crossbar's input width without a stage                output register, so the crossbar keeps its     top_figures_large
                                                              width                                          latency_hit
 ====== ============================================ ======== ============================================== ============================
+
+TCP Reassembly
+==============
+
+The plan for the reassembly buffer was reviewed once before design work, by
+a reviewer who read the requirements and the whole plan and looked for faults
+in ordinary operation, at the limits and mode changes, and against the
+budgets. Rows DR-24 to DR-30 are its findings. Rows DR-31 and DR-32 were
+found later, DR-31 by the Murphi model of the hold pipeline and DR-32 by the
+top-level reordering tests, and were fixed in the design and the
+specification before the release.
+
+====== ============================================ ======== ============================================== ============================
+ID     Failing case                                 Severity Fix                                            Covered by
+====== ============================================ ======== ============================================== ============================
+DR-24  Flow F idle at expected sequence E. A        serious  With reassembly on, a segment behind that      top_reassembly
+       keepalive of zero bytes at E - 1 restarted            ends at or before the expected sequence, or    keepalive_duplicate_overlap,
+       the context at E - 1, so the next segment             has zero bytes, is scanned with the gap flag   ingress
+       at E was held and every later one joined              and leaves the context unchanged. Only a       (behind_and_zero_byte_rows)
+       it until HOLD_LIMIT. A duplicate or an                segment behind by more than HOLD_WINDOW
+       overlapping retransmission did the same               restarts a valid context behind it
+DR-25  S0 of a fast flow is late and S1 to S111     serious  A segment of a flow that holds segments and    top_reassembly
+       are held. S112 finds no room, is scanned at           is ahead but not held starts a flush of the    buffer_full_lines and
+       once and restarts the context, and S1 to              flow and joins its end                         buffer_full_descriptors,
+       S111 then leave the context behind S112,                                                             top_reassembly_limits
+       so the cycle repeats and halves the port's                                                           joins_at_line_limit
+       rate
+DR-26  A segment lost upstream leaves the rest of   serious  The claim is limited to reordering, and        top_reassembly
+       the sender's window held. The sender                  HOLD_LIMIT is set to the reordering depth.     lost_segment_timeout
+       sends it again only after its own timeout             A loss ends in a timeout flush that leaves
+       of milliseconds                                       the flow in step
+DR-27  Every descriptor in use. A segment fills a   serious  A hold is admitted only while lines and        ``make model`` (reassembly
+       hole and the decision comes two cycles                descriptors stay free for every segment that   and switch no_reserve),
+       later. X of the same flow, accepted in the            can join before the input stops. The reserve   top_reassembly_limits
+       next cycle, must join the release but has             is derived in the specification (one largest   joins_at_line_limit and
+       no descriptor, and Y can start as a largest           packet and one descriptor, see DR-31)          joins_at_descriptor_limit,
+       packet against a reserve of one                                                                      reassembly checker
+DR-28  Tags, history lines and offsets were         minor    They are assigned at ingress stage S3, after   ingress
+       assigned at the accept stage, so a held               the hold decision, and the accept stage only   (short_held_segments_back_to_back),
+       one-beat segment left a gap in them                   reserves them and is refunded for a diverted   top_reassembly_limits
+                                                             beat                                           short_holds_back_to_back
+DR-29  A held segment cut for oversize recorded     minor    The hole entry keeps the TCP end of the last   top_reassembly_limits
+       its cut length as the end of the held                 held segment. A zero-byte segment is never     oversize_held_segment and
+       bytes, so the next contiguous segment was             held and never joins                           zero_byte_segments
+       refused, and a zero-byte segment was held
+       under one rule and joined under another
+DR-30  Whether counters, protocol faults and the    minor    Counters and faults are taken at the port,     top_reassembly_limits
+       latency start are taken at the port or at             latency from scanner entry, packet order is    off_under_traffic,
+       scanner entry was open, and a hold decided            scanner order, and turning reassembly off      off_at_hold_decision and
+       in the cycle of the write that turns                  flushes every entry while it is off, so an     released_latency,
+       reassembly off was not flushed                        entry created in that cycle too                reassembly (unit test)
+DR-31  At a withhold of two cycles (large build) a  serious  While a segment of a flow that holds segments  ``make model`` (reassembly
+       one-beat segment refused with the flow                is between its stage S2 and its release        and switch
+       holding segments starts a flush, and the              decision, the input waits at packet            no_decision_wait),
+       next segment of the flow, accepted two                boundaries. A flush then meets at most one     top_reassembly_limits
+       cycles later, joins it too, so two                    undecided segment, and the reserve of one      joins_at_line_limit
+       segments used a reserve of one                        largest packet holds
+DR-32  A segment accepted within four cycles of     serious  The same input wait: no segment is accepted    ingress
+       the last beat of a segment that fills its             between the trigger of a release and its       (released_beats_through_arbiter),
+       flow's hole joined the fill whatever its              decision, so a later segment is classed        top_reassembly
+       class. One ahead of the filled hole was               against the context after the release          swap_within_hole,
+       released with the gap flag and restarted                                                             top_reassembly_large
+       the context, and the segments it overtook                                                            random_reordering
+       then lost their carry
+====== ============================================ ======== ============================================== ============================

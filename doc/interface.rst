@@ -272,8 +272,9 @@ are then returned.
 The hold decision is taken three cycles after a first beat is accepted, and
 a release decision four cycles after the last beat of the segment that
 triggers it. While a segment of a flow that holds segments is between these
-points (from the second cycle after its first beat until the fifth after its
-last), ``s_axis_tready`` is low at packet boundaries, so no segment is
+points (from the third cycle after its first beat is accepted through the
+fourth cycle after its last beat is accepted), ``s_axis_tready`` is low at
+packet boundaries, so no segment is
 accepted between the trigger of a release and its decision. A flush by
 timeout or by turning reassembly off can still meet a segment that has been
 accepted and not yet decided, and the input withholds at least two cycles

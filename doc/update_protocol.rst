@@ -4,13 +4,14 @@ Damson-DPI Update Protocol and Cache Models
 
 .. sectnum::
 
-Three Murphi models check the record update protocol, the record cache
-pipeline and the rotation of the filter hash keys. The first two were written
+Four Murphi models check the record update protocol, the record cache
+pipeline, the rotation of the filter hash keys and the hold pipeline of the
+TCP reassembly buffer. The first two were written
 and checked with rumur before the cache RTL, and the RTL follows the pipeline
 model stage for stage. The update protocol model treats every agent as a
 process that exchanges messages. The cache pipeline model steps the cache one
 clock cycle per rule, with its tables and only the stalls and bypasses that
-the RTL has. All three run at the smallest size at which requests collide,
+the RTL has. All four run at the smallest size at which requests collide,
 and every field that a state does not use is undefined so that idle states do
 not multiply.
 
@@ -20,11 +21,12 @@ Running the Models
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it in ``build/model``. A model passes when it
 reports no error within five minutes. ``make -C model switches`` runs each
-design switch of sections 6 and 7.5 and passes only when every one of them
+design switch of sections 6, 7.5 and 8.5 and passes only when every one of them
 ends in a counterexample. The models are not part of CI.
 
 The table gives the checked configurations and their run times in one
-``make model`` run on an eight-core build machine.
+``make model`` run on an eight-core build machine. The reassembly rows were
+measured with two verifier threads (``RUMUR="rumur --threads 2"``).
 
 ======================== ============================ ============ ==========
 Model                    Configuration                States       Run time
@@ -40,6 +42,13 @@ Model                    Configuration                States       Run time
                          2 signatures, 2 key values
                          per bank, ring of 3,
                          2 prefetched, 1 packet
+``reassembly.m``         2 flows of 3 segments,       386,510      45 s
+                         1 duplicate, 1 hole entry,
+                         withhold 2, reserve of 1
+                         segment
+``reassembly.m``         As above with withhold 3     279,896      33 s
+``reassembly.m``         As the first with 2 hole     930,274      110 s
+                         entries
 ======================== ============================ ============ ==========
 
 Update Protocol Model
@@ -411,3 +420,223 @@ Switch                 Property violated            Trace
                                                     at once, and an ADD during that rebuild sets
                                                     bits in the filter being cleared
 ====================== ============================ ================================================
+
+Reassembly Model
+================
+
+The reassembly model checks the hold and release rules of the TCP
+reassembly buffer, with ingress's decision stages behind its accept stage,
+the decision wait, the release reader, the joins and the reserve. Like the cache pipeline
+model it steps the design one clock cycle per rule, and every stage reads
+the hole table and the buffer counts as the previous cycle left them. It
+holds two flows, each with segments 0 to 2 that carry the sequence range
+``[k, k + 1)`` and are one or two beats long. The port offers the segments
+of either flow in any order at any free input slot, may send one duplicate
+of any segment, and may stay idle in any cycle. Every context starts valid
+at sequence 0. The hold window is 2 and the hole table has one entry, so
+the two flows compete for it. The largest segment takes 2 lines, and the
+buffer holds one line and one descriptor more than the admission level, so
+a second hold is admitted after a one-beat hold and refused after a
+two-beat one. Reassembly can be turned off and on again, and the age scan
+can flush a holding entry in any cycle.
+
+Stages
+------
+
+The table gives the work of each stage in the model.
+
+====== ===================================================================
+Stage  Work
+====== ===================================================================
+S0     Arbitration. A port packet in progress is finished. At a packet
+       boundary a released beat is taken first, and a port first beat
+       only while no entry is releasing and no port segment waits for
+       its decision. A first beat of either source waits out the
+       withhold that follows every last beat.
+S1     Hole table lookup for a port first beat, against the entries
+       created before this cycle
+S2     Decision wait. When the entry found at S1 is still holding, the
+       input takes no first beat from the next cycle through the cycle
+       of the S4 of the segment's last beat. The context is updated at
+       S3, so no forwarding is needed.
+S3     Class and hold decision of a port first beat, tried in the order
+       join, hold, refuse-join and scan. A diverted segment takes a
+       descriptor and a largest segment of lines, and its last beat
+       returns the unused lines and sets the entry's TCP end after a
+       hold. A segment that is not diverted enters the scanner and
+       updates its flow context.
+S4     Release decision after the last beat of a scanned port segment
+       whose flow's entry is holding. The release is a fill when the
+       expected sequence equals the start and a flush when it has passed
+       the start.
+====== ===================================================================
+
+The release reader starts a releasing entry once ingress is quiet and
+sends its segments one beat a cycle in list order. A segment's lines and
+descriptor are returned when its last beat is taken at S0, and the entry is
+freed with its last segment. A timeout marks a holding entry as a flush at
+the end of the cycle, and while reassembly is off every holding entry is
+marked in each cycle.
+
+Properties
+----------
+
+The table lists what the model checks.
+
+===================================== =============================================
+Property                              Check
+===================================== =============================================
+Per-flow order                        A segment reaches the scanner after every
+                                      earlier segment of its flow. A port segment
+                                      may overtake a segment held under rule 1, and
+                                      then only when it is not ahead of the
+                                      expected sequence.
+Filled holes in sequence              Every held segment of a fill release is
+                                      scanned at its flow's expected sequence, and
+                                      a segment that joins a fill is never scanned
+                                      ahead of it
+Nothing lost or duplicated            No segment reaches the scanner twice, and
+                                      from every state a state is reachable in
+                                      which every accepted segment has been scanned
+                                      and the hole table is empty
+No overflow                           A hold or a join always finds a descriptor
+                                      and a largest segment of lines
+Expected sequence moves forward       With reassembly on, a context moves backward
+                                      only for a segment behind by more than
+                                      HOLD_WINDOW
+One hole per flow                     No flow has two entries, and no decision
+                                      names an entry of another flow
+Final list                            No segment joins a list that the reader has
+                                      started
+Release progress                      While a release is pending, a released beat
+                                      is taken at least once in every 12 cycles
+Input waits for held segments only    While an entry is releasing, a releasing
+                                      entry still holds a segment
+===================================== =============================================
+
+Decisions
+---------
+
+The model fixes the following points, which the specification must state.
+
+1. The input takes no first beat while a port segment whose flow's entry
+   was found holding at S2 is undecided. The wait starts in the cycle after
+   that S2 and ends with the S4 of the segment's last beat, and a release
+   decided there is pending from the next cycle. No segment is therefore
+   accepted between the trigger of a release and its decision, a refused
+   segment joins its flush alone and a fill has no joiner. Only a flush by
+   timeout or by turning reassembly off can meet an accepted and undecided
+   segment, and the withhold allows at most one. A reserve of one largest
+   packet of lines and one descriptor is then enough at a withhold of 2 and
+   of 3, and every variant runs ``RESERVE_SEGMENTS`` 1.
+2. The wait is taken from the live hole view at S2. A segment whose flow's
+   entry is already releasing there does not wait, because the pending
+   release holds the input, and a segment of a flow that holds nothing
+   never waits. Each segment of a holding flow delays the next first beat
+   by two cycles at a withhold of 2 and by one cycle at a withhold of 3.
+3. The withhold follows the last beat of a released segment as well as that
+   of a port segment.
+4. The S1 lookup sees the entry that S3 created for the previous segment of
+   the flow only because the withhold is at least two cycles.
+5. Joins and refuse-joins follow the hole entry, not CTRL.REASSEMBLY. While
+   the entries are flushed after reassembly is turned off, a segment of a
+   flow with an entry joins its release, so the flow keeps its order. Only
+   a hold needs reassembly on.
+6. A hold decided in the cycle of the CTRL write that turns reassembly off
+   is flushed in the next cycle by the level-sensitive flush.
+7. At S3 a segment of a flow whose entry is releasing joins before any
+   other class is tried. A segment that cannot be held and whose flow's
+   entry is holding is refused only when it is ahead, and a segment at or
+   behind the expected sequence is scanned.
+
+Not Modelled
+------------
+
+The reassembly model leaves out the following.
+
+1. Zero-byte segments, oversize cuts and invalid contexts.
+2. Sequence numbers modulo 2^32 and segments ahead by more than
+   HOLD_WINDOW. A segment is at most two ahead and three behind.
+3. More than two flows, three segments a flow, one duplicate, two CTRL
+   writes and two hole entries. A segment that joins a fill ahead of the
+   filled hole's end needs a fourth segment. With four segments the model
+   explored 5.66 million states in 181 s without an error, but its
+   liveness check did not finish within five minutes, so that size is not
+   a make target.
+4. Gaps within a port packet, output backpressure, and the ready terms
+   other than the pending release and the withhold (credits, debt, lines,
+   tags).
+5. The age counter and HOLD_LIMIT. A timeout is an event on any holding
+   entry in any cycle.
+6. Counters, report flags, packet state and reset with segments held.
+
+Counterexamples
+---------------
+
+With every switch at its design value the model finds no error. Each
+switch in the table restores one alternative to the design and ends in the
+counterexample given, in which cycle 0 is the acceptance of the first
+segment named. Where the shortest trace relies on a timeout or on a CTRL
+write that a test can do without, the case given is the shortest one
+without it. ``NO_JOINS`` and ``READER_NOT_QUIET`` find no error without a
+timeout or a CTRL write, because with the decision wait only such a flush
+can meet a segment that has been accepted and not yet decided, so their
+cases turn reassembly off. Each case can be sent at the top level as
+given, with the buffer brought to its admission level where the case needs
+it.
+
+===================== ========================== ================================================
+Switch                Property violated          Case
+===================== ========================== ================================================
+``NO_JOINS``          Per-flow order             Segment 1 of a flow is held and a duplicate of
+                                                 it is accepted in cycle 3. Reassembly is turned
+                                                 off in cycle 2, 3 or 4, so the entry is marked
+                                                 as a flush before the duplicate's hold decision
+                                                 in cycle 6. The duplicate must join the flush
+                                                 and is scanned ahead of the held copy
+``NO_REFUSE_JOIN``    Per-flow order             Segment 1 of a flow is held and a duplicate
+                                                 of it is accepted in cycle 3. The duplicate is
+                                                 ahead but not at the entry's TCP end, so it
+                                                 must start a flush and join it, and it is
+                                                 scanned ahead of the held copy
+``RESERVE_SEGMENTS``  No overflow                A two-beat segment 1 is held with room for
+0                                                itself only and leaves the buffer at the
+                                                 admission level. A one-beat duplicate of it,
+                                                 accepted in cycle 4, is refused and must join
+                                                 a flush, but no lines are left
+``NO_DECISION_WAIT``  No overflow                One-beat segments 1 and 2 of a flow are held
+                                                 (cycles 0 and 3), leaving exactly the reserve
+                                                 of one segment. A duplicate of segment 1,
+                                                 accepted in cycle 6, is refused and starts a
+                                                 flush in cycle 9. Segment 0, accepted in
+                                                 cycle 9 without the wait, joins the flush in
+                                                 cycle 12 and finds no descriptor. With the
+                                                 wait, ``s_axis_tready`` is low from cycle 9
+                                                 and the flush is pending from cycle 10
+``NO_DECISION_WAIT``  Filled holes in sequence   Four segments a flow and a reserve of two.
+(4 segments)                                     Segment 1 of a flow is held, segment 0 is
+                                                 accepted in cycle 3 and fills the hole, and
+                                                 segment 3 is accepted in cycle 6. Segment 3
+                                                 joins the fill and is scanned after segment 1
+                                                 with the gap flag, ahead of segment 2. With
+                                                 the wait, ``s_axis_tready`` is low in cycles 6
+                                                 and 7 and the fill is pending from cycle 8
+``BACKWARD_CONTEXT``  Expected sequence moves    Segments 0 and 1 of a flow are accepted in
+                      forward                    cycles 0 and 3 and scanned, so the flow
+                                                 expects 2. A duplicate of segment 0, accepted
+                                                 in cycle 6, is behind by 2 with its end before
+                                                 the expected sequence, and restarts the
+                                                 context at 1
+``READER_NOT_QUIET``  Final list                 Segment 1 of a flow is held, and reassembly is
+                                                 turned off in cycle 3, in which segment 0 is
+                                                 accepted. The flush is marked in cycle 4, the
+                                                 reader starts in cycle 5 with segment 0 in
+                                                 S2, and segment 0 joins the started list in
+                                                 cycle 6
+``WITHHOLD`` 1        Per-flow order             Segment 1 of a flow is held and a duplicate is
+                                                 accepted in cycle 2. Its lookup runs in the
+                                                 cycle in which the entry is created and misses
+                                                 it, so the duplicate is classed as a segment
+                                                 of a flow that holds nothing and is scanned
+                                                 ahead of the held copy
+===================== ========================== ================================================

@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : Murphi models of updates, cache and key rotation
+# Makefile : Murphi models of updates, cache, keys and reassembly
 # ============================================================================
 # The models run outside CI. Each switch target flips one design decision
 # and must end in a counterexample.
@@ -11,10 +11,12 @@ CFLAGS  := -O2 -mcx16
 LDLIBS  := -lpthread
 TIMEOUT := 300
 
-MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 key_rotation
+MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 key_rotation \
+            reassembly reassembly_withhold3 reassembly_entries2
 SWITCHES := no_invalidate install_stale merge_completed skip_present stale_at_s0 \
             no_flush no_claim single_family family_while_holds take_at_flush \
-            clear_empty
+            clear_empty no_joins no_refuse_join no_reserve no_decision_wait \
+            backward_context reader_not_quiet withhold_one
 
 .PHONY: all switches clean
 all: $(addprefix $(BUILD)/,$(addsuffix .log,$(MODELS)))
@@ -82,6 +84,46 @@ $(BUILD)/switch_take_at_flush.m: key_rotation.m
 $(BUILD)/switch_clear_empty.m: key_rotation.m
 	@mkdir -p $(BUILD)
 	sed 's/^  CLEAR_EMPTY        : false;/  CLEAR_EMPTY        : true;/' $< > $@
+
+$(BUILD)/reassembly.m: reassembly.m
+	@mkdir -p $(BUILD)
+	cp $< $@
+
+$(BUILD)/reassembly_withhold3.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  WITHHOLD         : 2;/  WITHHOLD         : 3;/' $< > $@
+
+$(BUILD)/reassembly_entries2.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  HOLE_ENTRIES     : 1;/  HOLE_ENTRIES     : 2;/' $< > $@
+
+$(BUILD)/switch_no_joins.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  NO_JOINS         : false;/  NO_JOINS         : true;/' $< > $@
+
+$(BUILD)/switch_no_refuse_join.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  NO_REFUSE_JOIN   : false;/  NO_REFUSE_JOIN   : true;/' $< > $@
+
+$(BUILD)/switch_no_reserve.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  RESERVE_SEGMENTS : 1;/  RESERVE_SEGMENTS : 0;/' $< > $@
+
+$(BUILD)/switch_no_decision_wait.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  NO_DECISION_WAIT : false;/  NO_DECISION_WAIT : true;/' $< > $@
+
+$(BUILD)/switch_backward_context.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  BACKWARD_CONTEXT : false;/  BACKWARD_CONTEXT : true;/' $< > $@
+
+$(BUILD)/switch_reader_not_quiet.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  READER_NOT_QUIET : false;/  READER_NOT_QUIET : true;/' $< > $@
+
+$(BUILD)/switch_withhold_one.m: reassembly.m
+	@mkdir -p $(BUILD)
+	sed 's/^  WITHHOLD         : 2;/  WITHHOLD         : 1;/' $< > $@
 
 # ----------------------------------------------------------------------------
 # Generate, compile, run
