@@ -49,7 +49,7 @@ test:
 test-%:
 	@echo "== $*"
 	@mkdir -p $(BUILD_DIR)
-	@SEED=$(or $($*_SEED),1) $(SIM_COCOTB) $(BUILD_DIR)/test/$* $($*_TOP) $($*_DIR) \
+	@SEED=$(or $($*_SEED),1) START=$(or $($*_START),random) $(SIM_COCOTB) $(BUILD_DIR)/test/$* $($*_TOP) $($*_DIR) \
 	  $($*_MODULE) $($*_FILES) > $(BUILD_DIR)/test-$*.log 2>&1 || true
 	@python3 scripts/check_results.py dv/known_failing.txt $(BUILD_DIR)/test/$*/results.xml
 
@@ -77,7 +77,7 @@ coverage:
 # Waived rows and rows proved equivalent are listed with their reasons and
 # proofs in doc/mutants.rst
 MUTANT_WAIVED ?= 11 16
-MUTANT_EQUIVALENT ?= 6 15
+MUTANT_EQUIVALENT ?= 6 15 47 48
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS) --waived $(MUTANT_WAIVED) \

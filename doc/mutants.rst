@@ -68,7 +68,12 @@ First draw                                            1 to 27     25
 ``cache:3:cache axi_read:1:axi_read``                 28 to 31    4
 ``collector:1:collector``                             32          1
 ``--since`` 1.0: hash 2, bloom 2, command 4, regs 2    33 to 42    10
+``--since`` 1.1: reassembly 6, ingress 4, regs 2       43 to 53    11
 ===================================================== =========== ============
+
+The register count of the 1.1 draw gave one row, not two. The five lines of
+the register file that qualified after 1.1 were all data lines, so the
+control half of that count found no candidate.
 
 Running
 =======
@@ -78,11 +83,14 @@ Every row is run with ``make mutants``, which calls
 and the rows proved equivalent (``MUTANT_EQUIVALENT``) from the Makefile. A
 subset runs with ``python3 scripts/mutants.py run --jobs 6 unit ...``. A row
 is killed when its ``make test-<test>`` target fails, which it does on a
-failed test case and on a simulator error such as a failed checker
-assertion. A row whose copy does not build, or whose line is no longer in its
-file, is reported as such and counts as failed until it leaves the table. The
-runner prints one line per row and closes with a count in which a killed,
-waived or proved row passes. It exits non-zero when a row fails.
+failed test case and on a simulator error such as a failed checker assertion.
+A row's line is looked for at its recorded number. A line moved by edits
+elsewhere in its file is looked for within 40 lines of that number and then
+anywhere in the file, and it is taken only where exactly one line holds its
+text. A row whose copy does not build, or whose line is not found this way, is
+reported as such and counts as failed until it leaves the table. The runner
+prints one line per row and closes with a count in which a killed, waived or
+proved row passes. It exits non-zero when a row fails.
 
 A surviving mutant must be killed by a new test case or proved equivalent to
 the original RTL. At most two rows of the whole table may be waived, each with
@@ -102,58 +110,85 @@ place. Row 7 left it when the keyed hash unit repeated its line
 (``for (int position = 0; position < BEAT_BYTES; position++) begin``) within
 the distance at which the runner looks for a moved line, so the runner can no
 longer tell which copy the row names. Its equivalence proof left with it.
-Rows 33 to 42 were drawn on the lines added for hash-seed rotation.
+Rows 33 to 42 were drawn on the lines added for hash-seed rotation, and rows
+43 to 53 on the lines added for TCP reassembly.
 
 The latest ``make mutants`` run, in the continuous integration run of a
-clean clone on 8 cores, covered the 39 rows: 35 killed, 2 proved equivalent
-and 2 waived. The table gives each row's outcome.
+clean clone on 8 cores, covered the 39 rows that the table then held: 35
+killed, 2 proved equivalent and 2 waived. Once the reassembly buffer was
+added, the rows of the reassembly, ingress and register units (1 to 4, 27 and
+41 to 53) were run again with
+``python3 scripts/mutants.py run --jobs 3 reassembly ingress regs``, and row
+24 of the release unit, whose file had also changed, was run on its own. Of
+these 19 rows, 15 were killed, 47 and 48 were then proved equivalent, 52
+survived and 2 reported its line gone. A later run of the whole table on the
+same sources, with three jobs and rows 6, 15, 47 and 48 counted as proved,
+gave 42 killed, 4 proved equivalent, 2 waived and the same two failures. Row
+2 then left the table, and the ingress unit test was registered to start
+from unknown values, after which ``python3 scripts/mutants.py run ingress``
+killed rows 1, 3, 4 and 49 to 52. The table gives each row's outcome.
 
 
-==== ========== ====================================== ==============================
-Id   Test       Line                                   Outcome
-==== ========== ====================================== ==============================
-1    ingress    ``front/dmsn_flow_context.sv:248``     Killed
-2    ingress    ``front/dmsn_ingress.sv:196``          Killed
-3    ingress    ``front/dmsn_ingress.sv:135``          Killed
-4    ingress    ``front/dmsn_flow_context.sv:198``     Killed
-5    window     ``front/dmsn_window.sv:47``            Killed
-6    window     ``front/dmsn_window.sv:60``            Equivalent, proved
-8    hash       ``front/dmsn_hash.sv:63``              Killed (``idle_after_reset``)
-9    bloom      ``front/dmsn_bloom_write.sv:160``      Killed
-10   bloom      ``front/dmsn_bloom_write.sv:155``      Killed
-11   bloom      ``front/dmsn_bloom.sv:191``            Waived
-12   collector  ``front/dmsn_collector.sv:115``        Killed
-15   history    ``back/dmsn_history.sv:103``           Equivalent, proved
-16   history    ``back/dmsn_history.sv:296``           Waived
-17   tracker    ``back/dmsn_tracker_entries.sv:471``   Killed
-18   tracker    ``back/dmsn_tracker.sv:167``           Killed
-19   tracker    ``back/dmsn_tracker.sv:225``           Killed
-20   compare    ``back/dmsn_compare.sv:301``           Killed
-21   compare    ``back/dmsn_compare.sv:94``            Killed
-22   release    ``back/dmsn_reorder.sv:334``           Killed
-23   release    ``back/dmsn_reorder.sv:219``           Killed
-24   release    ``back/dmsn_egress.sv:268``            Killed
-25   command    ``control/dmsn_command_fetch.sv:79``   Killed
-26   command    ``control/dmsn_command_fetch.sv:200``  Killed
-27   regs       ``control/dmsn_regs.sv:419``           Killed
-28   cache      ``back/dmsn_cache.sv:562``             Killed
-29   cache      ``back/dmsn_cache.sv:340``             Killed
-30   cache      ``back/dmsn_cache.sv:529``             Killed
-31   axi_read   ``control/dmsn_axi_read.sv:132``       Killed
-32   collector  ``front/dmsn_collector.sv:114``        Killed
-33   hash       ``front/dmsn_hash.sv:120``             Killed
-34   hash       ``front/dmsn_hash.sv:114``             Killed
-35   bloom      ``front/dmsn_bloom_write.sv:198``      Killed
-36   bloom      ``front/dmsn_bloom_write.sv:164``      Killed
-37   command    ``control/dmsn_command_filter.sv:59``  Killed
-38   command    ``control/dmsn_command.sv:91``         Killed
-39   command    ``control/dmsn_command_filter.sv:150``  Killed
-40   command    ``control/dmsn_command.sv:462``        Killed
-41   regs       ``control/dmsn_regs.sv:505``           Killed
-42   regs       ``control/dmsn_regs.sv:428``           Killed
-==== ========== ====================================== ==============================
+==== ========== ========================================= ==============================
+Id   Test       Line                                      Outcome
+==== ========== ========================================= ==============================
+1    ingress    ``front/dmsn_flow_context.sv:248``        Killed
+3    ingress    ``front/dmsn_ingress.sv:135``             Killed
+4    ingress    ``front/dmsn_flow_context.sv:198``        Killed
+5    window     ``front/dmsn_window.sv:47``               Killed
+6    window     ``front/dmsn_window.sv:60``               Equivalent, proved
+8    hash       ``front/dmsn_hash.sv:63``                 Killed (``idle_after_reset``)
+9    bloom      ``front/dmsn_bloom_write.sv:160``         Killed
+10   bloom      ``front/dmsn_bloom_write.sv:155``         Killed
+11   bloom      ``front/dmsn_bloom.sv:191``               Waived
+12   collector  ``front/dmsn_collector.sv:115``           Killed
+15   history    ``back/dmsn_history.sv:103``              Equivalent, proved
+16   history    ``back/dmsn_history.sv:296``              Waived
+17   tracker    ``back/dmsn_tracker_entries.sv:471``      Killed
+18   tracker    ``back/dmsn_tracker.sv:167``              Killed
+19   tracker    ``back/dmsn_tracker.sv:225``              Killed
+20   compare    ``back/dmsn_compare.sv:301``              Killed
+21   compare    ``back/dmsn_compare.sv:94``               Killed
+22   release    ``back/dmsn_reorder.sv:334``              Killed
+23   release    ``back/dmsn_reorder.sv:219``              Killed
+24   release    ``back/dmsn_egress.sv:268``               Killed
+25   command    ``control/dmsn_command_fetch.sv:79``      Killed
+26   command    ``control/dmsn_command_fetch.sv:200``     Killed
+27   regs       ``control/dmsn_regs.sv:419``              Killed
+28   cache      ``back/dmsn_cache.sv:562``                Killed
+29   cache      ``back/dmsn_cache.sv:340``                Killed
+30   cache      ``back/dmsn_cache.sv:529``                Killed
+31   axi_read   ``control/dmsn_axi_read.sv:132``          Killed
+32   collector  ``front/dmsn_collector.sv:114``           Killed
+33   hash       ``front/dmsn_hash.sv:120``                Killed
+34   hash       ``front/dmsn_hash.sv:114``                Killed
+35   bloom      ``front/dmsn_bloom_write.sv:198``         Killed
+36   bloom      ``front/dmsn_bloom_write.sv:164``         Killed
+37   command    ``control/dmsn_command_filter.sv:59``     Killed
+38   command    ``control/dmsn_command.sv:91``            Killed
+39   command    ``control/dmsn_command_filter.sv:150``    Killed
+40   command    ``control/dmsn_command.sv:462``           Killed
+41   regs       ``control/dmsn_regs.sv:505``              Killed
+42   regs       ``control/dmsn_regs.sv:428``              Killed
+43   reassembly ``front/dmsn_reassembly_reader.sv:188``   Killed
+44   reassembly ``front/dmsn_reassembly.sv:623``          Killed
+45   reassembly ``front/dmsn_reassembly.sv:418``          Killed
+46   reassembly ``front/dmsn_reassembly_reader.sv:300``   Killed
+47   reassembly ``front/dmsn_reassembly.sv:144``          Equivalent, proved
+48   reassembly ``front/dmsn_reassembly.sv:354``          Equivalent, proved
+49   ingress    ``front/dmsn_ingress.sv:648``             Killed
+50   ingress    ``front/dmsn_ingress.sv:197``             Killed
+51   ingress    ``front/dmsn_ingress.sv:675``             Killed
+52   ingress    ``front/dmsn_flow_context.sv:411``        Killed
+53   regs       ``control/dmsn_regs.sv:288``              Killed
+==== ========== ========================================= ==============================
 
-The file paths in the table are relative to ``rtl/``.
+The file paths in the table are relative to ``rtl/``, and the line numbers
+are those recorded in the rows. Row 2's line, the free-tag count update, was
+rewritten when segments diverted to the reassembly buffer began to refund
+their tags, so the runner reported it as gone and the row left the table. The lines of rows 3 and 27 had moved 41 and 60 lines
+down, past the 40-line window, and were found by the search of the whole
+file.
 
 Mutant 8 sets the reset value of the hash unit's first valid stage, so the
 output valid rises for one cycle after every reset. The hash test case
@@ -161,6 +196,21 @@ output valid rises for one cycle after every reset. The hash test case
 a random state, asserts reset at a random point of the cycle, and checks that
 ``hash_bloom_valid`` stays low during reset and for 8 cycles after it while
 the input valid is low and the other inputs are random, over 20 rounds.
+
+Mutant 52 raises the bound of the loop that selects the behind distance of
+the forwarding source at S3 from ``source < SOURCES`` to
+``source <= SOURCES``. The extra iteration reads ``source_pick_s3`` and
+``source_behind_s3`` one place past their ends and ORs the result into the
+distance. That value is X in a four-state simulator and a don't-care in
+synthesis, so the mutant is not equivalent. An eqy run against
+``dmsn_flow_context`` proves every partition but ``behind_s3``. The existing
+case ``behind_and_zero_byte_rows`` kills it when the ingress test starts from
+unknown values, and the original passes. From the two-state random start of
+seed 1 it survived, because the value the simulator substitutes for the read
+past the end never changed the distance. The small-build ingress test is
+therefore registered with ``ingress_START := unknown`` in its test.mk, which
+also shows any flop of the unit that relies on its initial value, and the
+large-build run keeps the random start.
 
 Equivalence Proofs
 ==================
@@ -192,6 +242,45 @@ Id   Module            Configuration                Partitions Result Time
 6    ``dmsn_window``   ``formal/mutants/m6.eqy``    141        PASS   9 s
 15   ``dmsn_history``  ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
 ==== ================= ============================ ========== ====== ==========
+
+Mutants 47 and 48 change a reset value in ``dmsn_reassembly``. Mutant 47
+resets ``found_s2``, the stage-2 flag of the flow lookup, to 1, and mutant 48
+resets ``age_valid_q``, the first valid of the age scan, to 1. Cycle 0 below
+is the first cycle with reset released. Both flops load on every clock, so
+the mutant's state equals the original's from cycle 2 in mutant 47 and from
+cycle 3 in mutant 48. In mutant 47 the raised flag reaches
+``reassembly_ingress_holding_s2`` during reset and in cycle 0 and
+``reassembly_ingress_found`` in cycle 1, each ANDed with the valid bit of a
+hole entry. In mutant 48 it can raise ``expired_q`` in cycle 2, which starts a
+flush only of a valid entry. Ingress sends a hold request at S3 for a lookup
+made at S1, and its stage valids are reset, so its first request after reset
+comes in cycle 3 and no entry is valid before cycle 4.
+
+An eqy run set up like those above proves 1,925 of the 1,926
+partitions of each mutant and fails on the mutated flop's own, because every
+partition starts from any state. Each row is therefore proved by a
+SymbiYosys job, ``formal/mutants/mN.sby``, on the mutated copy of the layout
+build. The harness ``formal/mutants/after_reset.sv`` starts in reset and
+assumes no hold request in cycles 0 and 1 after every reset. It proves by
+k-induction (depth 4, Yices) that ``reassembly_ingress_holding_s2`` is low
+during reset and in cycle 0, that ``reassembly_ingress_found`` is low in cycle
+1, and that no hole entry is valid during reset and in cycles 0 to 2. Without
+the assumption the same job fails in cycle 1, which shows that the harness
+sees a request. ``prove.py`` runs a row's ``.sby`` job when the row has no
+``.eqy`` file, with
+
+::
+
+  python3 formal/mutants/prove.py 47 48
+
+The table gives these proofs.
+
+==== ==================== ============================ ========== ======
+Id   Module               Configuration                Result     Time
+==== ==================== ============================ ========== ======
+47   ``dmsn_reassembly``  ``formal/mutants/m47.sby``   PASS       1 s
+48   ``dmsn_reassembly``  ``formal/mutants/m48.sby``   PASS       1 s
+==== ==================== ============================ ========== ======
 
 Waivers
 =======
@@ -225,12 +314,16 @@ Files
 
 The table lists the files of the mutant flow.
 
-================================ ====================================================
-File                             Contents
-================================ ====================================================
-``dv/mutants.tsv``               Mutant table
-``scripts/mutants.py``           Drawing and running, operator list
-``formal/mutants/prove.py``      Mutated copies and eqy runs of proved rows
-``formal/mutants/mN.eqy``        Gold and gate reads and strategies of mutant N
-``dv/unit/hash/test_hash.py``    Hash test, including ``idle_after_reset``
-================================ ====================================================
+=================================== ====================================================
+File                                Contents
+=================================== ====================================================
+``dv/mutants.tsv``                  Mutant table
+``scripts/mutants.py``              Drawing and running, operator list
+``formal/mutants/prove.py``         Mutated copies and the eqy or SymbiYosys runs of
+                                    proved rows
+``formal/mutants/mN.eqy``           Gold and gate reads and strategies of mutant N
+``formal/mutants/mN.sby``           Proof job of mutant N, a changed reset value
+``formal/mutants/after_reset.sv``   Reassembly outputs after reset, used by the
+                                    ``.sby`` jobs
+``dv/unit/hash/test_hash.py``       Hash test, including ``idle_after_reset``
+=================================== ====================================================

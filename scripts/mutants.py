@@ -163,7 +163,8 @@ def draw(arguments):
 
 
 def apply(row, folder):
-    shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    shutil.copytree(ROOT, folder,
+                    ignore=shutil.ignore_patterns("build", "build-*", ".git", "__pycache__"))
     path = folder / row["file"]
     if not path.exists():
         return False
@@ -213,9 +214,10 @@ def run(arguments):
     if not rows:
         print("no mutants to run")
         return 1
+    equivalent = [row for row in rows if row["id"] in arguments.equivalent]
     rows = [row for row in rows if row["id"] not in arguments.equivalent]
-    for row_id in arguments.equivalent:
-        print(f"{row_id:>3} proved equivalent (formal/mutants/prove.py)")
+    for row in equivalent:
+        print(f"{row['id']:>3} proved equivalent (formal/mutants/prove.py)")
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         for row, outcome in pool.map(run_one, rows):
@@ -224,7 +226,7 @@ def run(arguments):
                   f"{outcome}{waived}")
             if outcome != "killed" and not waived:
                 survivors += 1
-    print(f"{len(rows) + len(arguments.equivalent) - survivors} passed, {survivors} failed")
+    print(f"{len(rows) + len(equivalent) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
 
 

@@ -2,11 +2,11 @@
 # ============================================================================
 # prove.py : equivalence proofs of surviving mutants
 # ============================================================================
-"""Prove mutants equivalent to the original RTL with eqy.
+"""Prove mutants equivalent to the original RTL with eqy or SymbiYosys.
 
 Each mutant is applied to a copy of its file under build/mutants-eqy/mN,
-which the gate side of formal/mutants/mN.eqy reads. The sources are left
-untouched.
+which the gate side of formal/mutants/mN.eqy, or the job formal/mutants/mN.sby,
+reads. The sources are left untouched.
 """
 
 import argparse
@@ -36,16 +36,24 @@ def mutated_copy(row):
 
 
 def prove(row, jobs):
-    config = ROOT / "formal" / "mutants" / f"m{row['id']}.eqy"
-    if not config.exists():
-        return "no eqy file"
+    """Run the row's eqy job, or its SymbiYosys job for a changed reset value."""
+    base = ROOT / "formal" / "mutants" / f"m{row['id']}"
+    if base.with_suffix(".eqy").exists():
+        tool, config = "eqy", base.with_suffix(".eqy")
+        options = ["-j", str(jobs)]
+    elif base.with_suffix(".sby").exists():
+        tool, config = "sby", base.with_suffix(".sby")
+        options = []
+    else:
+        return "no proof file"
     folder = mutated_copy(row)
-    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(folder / "work"),
-                             str(config)], cwd=ROOT, capture_output=True, text=True)
-    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    result = subprocess.run([tool, "-f", *options, "-d", str(folder / "work"), str(config)],
+                            cwd=ROOT, capture_output=True, text=True)
+    log = folder / f"{tool}.log"
+    log.write_text(result.stdout + result.stderr)
     if result.returncode == 0 and (folder / "work" / "PASS").exists():
         return "equivalent"
-    return f"not proved (see {folder.relative_to(ROOT)}/eqy.log)"
+    return f"not proved (see {log.relative_to(ROOT)})"
 
 
 def main():
