@@ -135,3 +135,54 @@ top_line_rate_keys_large_DIR    := dv/top
 top_line_rate_keys_large_MODULE := test_line_rate_keys_large
 top_line_rate_keys_large_FILES  := dv/top/large.f
 top_line_rate_keys_large_SEED   := 13
+
+TESTS += top_reassembly
+top_reassembly_TOP    := dmsn_top_small
+top_reassembly_DIR    := dv/top
+top_reassembly_MODULE := test_reassembly
+top_reassembly_FILES  := dv/top/small.f
+
+TESTS += top_reassembly_large
+top_reassembly_large_TOP    := dmsn_top_large
+top_reassembly_large_DIR    := dv/top
+top_reassembly_large_MODULE := test_reassembly_large
+top_reassembly_large_FILES  := dv/top/large.f
+top_reassembly_large_SEED   := 17
+
+TESTS += top_reassembly_random
+top_reassembly_random_TOP    := dmsn_top_small
+top_reassembly_random_DIR    := dv/top
+top_reassembly_random_MODULE := test_reassembly_random
+top_reassembly_random_FILES  := dv/top/small.f
+top_reassembly_random_SEED   := 19
+
+TESTS += top_reassembly_random_large
+top_reassembly_random_large_TOP    := dmsn_top_large
+top_reassembly_random_large_DIR    := dv/top
+top_reassembly_random_large_MODULE := test_reassembly_random_large
+top_reassembly_random_large_FILES  := dv/top/large.f
+top_reassembly_random_large_SEED   := 29
+
+TESTS += top_reassembly_figures
+top_reassembly_figures_TOP    := dmsn_top_small
+top_reassembly_figures_DIR    := dv/top
+top_reassembly_figures_MODULE := test_reassembly_figures
+top_reassembly_figures_FILES  := dv/top/small.f
+
+TESTS += top_reassembly_figures_large
+top_reassembly_figures_large_TOP    := dmsn_top_large
+top_reassembly_figures_large_DIR    := dv/top
+top_reassembly_figures_large_MODULE := test_reassembly_figures_large
+top_reassembly_figures_large_FILES  := dv/top/large.f
+
+TESTS += top_reassembly_limits
+top_reassembly_limits_TOP    := dmsn_top_small
+top_reassembly_limits_DIR    := dv/top
+top_reassembly_limits_MODULE := test_reassembly_limits
+top_reassembly_limits_FILES  := dv/top/small.f
+
+TESTS += top_reassembly_figures_reordered_large
+top_reassembly_figures_reordered_large_TOP    := dmsn_top_large
+top_reassembly_figures_reordered_large_DIR    := dv/top
+top_reassembly_figures_reordered_large_MODULE := test_reassembly_figures_reordered_large
+top_reassembly_figures_reordered_large_FILES  := dv/top/large.f
