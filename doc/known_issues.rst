@@ -9,8 +9,27 @@ Failing Tests and Missed Targets
 
 A test that fails is kept in the suite, listed here with its figure and the
 make target that measured it, and named in ``dv/known_failing.txt`` so that
-``make test`` reports it without failing. No registered test fails and no
-target is missed in the latest run of ``make test``.
+``make test`` and ``make coverage`` report it without failing. The table
+lists them.
+
+=============================================== ==============================================
+Test case                                       Detail
+=============================================== ==============================================
+test_reassembly_figures.latency_hit,            The all-hit latency target of 48 cycles is
+test_reassembly_figures_large.latency_hit       missed on the release 1.1 latency workload with
+                                                another seed: 50 cycles in the small build and
+                                                49 in the large, with reassembly on or off and
+                                                also on the release 1.1 sources. A one-beat
+                                                packet right behind a packet with five matches
+                                                waits for that packet's further report beats,
+                                                which the rate match charges only when they
+                                                are sent. The figure of the original seed is
+                                                unchanged (47 and 46), and the same packets as
+                                                in-order stream segments give 46 in both
+                                                builds. No RTL change was tried for it in this
+                                                release (``make test-top_reassembly_figures``,
+                                                ``make test-top_reassembly_figures_large``)
+=============================================== ==============================================
 
 Weaknesses
 ==========
@@ -22,9 +41,11 @@ design, which no test shows as a failure.
 Weakness                                        Detail
 =============================================== ==============================================
 Latency margin                                  The all-hit latency figure is 47 cycles
-                                                (small build) and 46 (large) against 48, so
-                                                one more pipeline stage on the candidate path
-                                                would miss the target (``make test-top_figures``,
+                                                (small build) and 46 (large) against 48 on the
+                                                release workload, and another seed of it misses
+                                                the target (see the table above), so one more
+                                                pipeline stage on the candidate path would miss
+                                                it outright (``make test-top_figures``,
                                                 ``make test-top_figures_large``)
 Formal depth                                    The three progress properties are bounded at
                                                 24 cycles from reset, which reaches a reused
@@ -154,6 +175,49 @@ Continuous integration time                     A clean clone runs ``.ci/run`` i
                                                 test time. On a 2-core machine the run would
                                                 exceed the two hours that continuous integration
                                                 allows
+Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
+                                                held until HOLD_LIMIT, and they are then
+                                                scanned without carry across the loss. The
+                                                block holds one hole per flow, so a second hole
+                                                flushes the first. Both are as specified
+                                                (``make test-top_reassembly``,
+                                                lost_segment_timeout and second_hole_and_window)
+Input cycles of holding flows                   While a segment of a flow that holds segments
+                                                awaits its release decision, the input waits at
+                                                packet boundaries, so each such segment costs
+                                                up to two input cycles in the large build and
+                                                one in the small build beyond the withhold.
+                                                Flows that hold nothing never wait. The cost
+                                                shows in the reordered line-rate figures
+Join at a flush                                 A segment accepted and not yet decided when a
+                                                timeout or a CTRL write flushes its flow joins
+                                                the flush whatever its class, so a segment
+                                                ahead of the held ones is scanned with the gap
+                                                flag and restarts the context
+Age stamp wrap                                  A hole entry's age is taken from a 32-bit cycle
+                                                counter. With HOLD_LIMIT within about 64 cycles
+                                                of 2^32 - 1, an entry's age can wrap before the
+                                                age scan sees it past the limit, and the entry
+                                                is then held for another 2^32 cycles
+Timeouts in the reference model                 The model places a timeout flush only on flows
+                                                that are idle around the timeout. The case
+                                                of a hold meeting a timeout of its flow
+                                                (``make test-top_reassembly_limits``,
+                                                hold_meets_timeout) and the sweep of a CTRL
+                                                write against a hold decision
+                                                (off_at_hold_decision) leave the held flag and
+                                                the cross-flow order of the one segment that
+                                                meets them free and check the outcomes that the
+                                                specification allows. The model does not check
+                                                PROTOCOL_FAULTS of held segments, which
+                                                off_under_traffic checks itself
+Reassembly model size                           The Murphi model of the hold pipeline leaves
+                                                out zero-byte segments, oversize cuts, invalid
+                                                contexts, sequence wrap, the window, the age
+                                                counter, the counters and reset, and at its
+                                                make size cannot reach the four-segment case of
+                                                DR-32 (Damson-DPI Update Protocol, section
+                                                Reassembly Model)
 Key-write outcome in the model                  The reference model predicts whether a key
                                                 write is accepted only while the ring is empty
                                                 and no clear runs. While the engine works, the

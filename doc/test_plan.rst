@@ -381,6 +381,97 @@ of the command engine tied low in a scratch copy of ``dmsn_top``, top_keys
 (prefetched_rehash) fails and its other six cases pass, and the command unit
 test (key_flush_refetch) fails likewise.
 
+TCP Reassembly
+--------------
+
+The table covers the classing of segments, holding, release, the limits of
+the buffer and the meetings of section TCP Reassembly of the specification.
+Most top-level cases compare every report with the reference model and with
+a second model run of the same segments in arrival order, and end with
+REASSEMBLY_STATUS and the four reassembly counters checked.
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Reordering within one hole: reports equal   top_reassembly (swap_within_hole,            ``cover_ingress_hold_new``,
+those of in-order arrival, also for a       rotation_and_partial_fill),                  ``cover_ingress_fill_request``,
+signature split across the hole, the later  top_reassembly_large (swap_and_rotation,     ``cover_reassembly_fill_release``,
+segment first and a three-segment rotation  random_reordering), reassembly               ``cover_top_held_report``
+                                            (hold_append_fill)
+Holes filled in pieces (partial fill        top_reassembly (rotation_and_partial_fill),  ``cover_ingress_hold_append``,
+releases nothing)                           top_reassembly_random (reordered_traffic)    ``cover_reassembly_append``
+Evasion case: a signature split across two  top_reassembly (evasion_reverse_order),      --
+segments sent in reverse order is found     top_reassembly_large
+with reassembly on, missed with the gap     (evasion_reverse_order)
+flag with it off
+Keepalives, duplicates and overlapping      top_reassembly                               ``cover_ingress_behind_unchanged``,
+retransmissions leave the context           (keepalive_duplicate_overlap), ingress       ``cover_ingress_behind_restart``,
+unchanged or move it forward, and later     (behind_and_zero_byte_rows)                  ``cover_ingress_zero_bytes``
+segments keep their carry (DR-24)
+One flow fills the buffer, its next         top_reassembly (buffer_full_lines,           ``cover_ingress_refuse_join``,
+segments refuse and join the flush, and     buffer_full_descriptors),                    ``cover_reassembly_refuse_join``,
+the flow stays in step (DR-25)              top_reassembly_limits                        ``cover_reassembly_flush_release``
+                                            (joins_at_line_limit), reassembly
+                                            (refuse_join_and_join)
+Lost segment ends in a timeout flush, and   top_reassembly (lost_segment_timeout),       ``cover_reassembly_timeout_flush``
+the flow's later segments scan with carry   reassembly (timeout_flush)
+(DR-26)
+Holds at the admission limit, a refusal     top_reassembly_limits (joins_at_line_limit,  ``cover_reassembly_admission_limit``,
+joining with the reserve, and segments      joins_at_descriptor_limit), reassembly       ``cover_reassembly_join_at_limit``,
+offered right behind a fill waiting for     (lines_exhausted, descriptors_exhausted),    ``cover_reassembly_descriptors_exhausted``,
+its decision (DR-27, DR-31, DR-32)          ingress (released_beats_through_arbiter),    ``input_waits_for_decision``
+                                            ``make model``
+Short held segments back to back leave no   ingress (short_held_segments_back_to_back),  ``cover_ingress_hold_new``
+gap in tags and lines (DR-28)               top_reassembly_limits
+                                            (short_holds_back_to_back)
+Oversize held segment released with the     top_reassembly_limits                        ``cover_ingress_zero_bytes``
+oversize flag, next segment held against    (oversize_held_segment,
+its TCP end, zero-byte segments never held  zero_byte_segments), ingress
+or joined (DR-29)                           (released_beats_through_arbiter)
+Reassembly turned off under traffic and in  top_reassembly (off_with_segments_held),     ``cover_reassembly_flush_all``,
+the cycle of a hold decision, counters and  top_reassembly_limits (off_under_traffic,    ``cover_ingress_off_join``,
+faults taken at the port, latency from      off_at_hold_decision, released_latency),     ``reassembly_turned_off``
+scanner entry (DR-30)                       reassembly (disable_flushes_all)
+Second hole in one flow, window limit       top_reassembly (second_hole_and_window)      ``cover_ingress_refuse_join``
+Hole-entry exhaustion                       top_reassembly (hole_entries_exhausted),     ``cover_reassembly_entries_exhausted``,
+                                            top_reassembly_limits                        ``cover_ingress_refused_no_entry``
+                                            (hole_entries_exhausted), reassembly
+                                            (hole_entries_exhausted)
+Descriptor and line exhaustion              top_reassembly (buffer_full_descriptors),    ``cover_reassembly_descriptors_exhausted``,
+                                            reassembly (lines_exhausted,                 ``cover_ingress_refused_no_room``
+                                            descriptors_exhausted)
+Sequence wrap at 2^32 across a hole         top_reassembly (sequence_wrap)               --
+Reset with segments held, and a register    top_reassembly_limits                        --
+read in the first cycle after it            (reset_with_segments_held),
+                                            top_reassembly_random (reordered_resets),
+                                            top_reassembly_random_large
+                                            (reordered_resets), reassembly
+                                            (reset_with_segments_held)
+SWAP and commits while segments are held,   top_reassembly_limits                        ``cover_top_release_ahead_of_input``
+and a SWAP meeting a release                (swap_and_commit_while_held,
+                                            swap_meets_release)
+Output backpressure during a release        top_reassembly_limits                        ``cover_reassembly_line_boundary``,
+                                            (release_under_backpressure), reassembly     ``cover_reassembly_segment_boundary``
+                                            (random_with_backpressure)
+A hold and a timeout flush of one flow      top_reassembly_limits (hold_meets_timeout)   ``cover_ingress_join``,
+                                                                                         ``cover_reassembly_join``
+Random reordering with errors and resets    top_reassembly_random (reordered_traffic,    ``cover_ingress_released_accepted``,
+under traffic, small build, and one fixed   reordered_errors, reordered_resets),         ``cover_ingress_input_waiting_for_release``
+seed on the large build with the            top_reassembly_random_large
+beat-width corner lengths                   (reordered_traffic, reordered_resets)
+Registers, status and counters of           regs (reassembly_registers,                  ``reassembly_turned_off``
+reassembly                                  reassembly_enable_timing,
+                                            reassembly_status, reassembly_counters),
+                                            top_registers (reassembly_registers)
+Ordering, reserve and no overflow of the    ``make model`` (reassembly model, its        --
+hold pipeline                               variants and switches)
+=========================================== ============================================ ===========================================
+
+The figures with reassembly on (line rate with in-order and reordered
+traffic, all-hit latency) are measured by top_reassembly_figures,
+top_reassembly_figures_large and top_reassembly_figures_reordered_large, and
+fail when a figure misses its target.
+
 Registers, Counters and Interrupts
 ----------------------------------
 
@@ -390,7 +481,7 @@ The table covers the register file (specification section 10).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Reset values, access types and strobes      regs (reset_values, read_write_and_strobes)  --
-VERSION reads 0x0101 and ignores whole-word top_registers (version_register)             --
+VERSION reads 0x0102 and ignores whole-word top_registers (version_register)             --
 and single-byte writes, which are answered
 OKAY
 Unmapped address answered with SLVERR       regs (unmapped_slverr)                       ``read_slverr``, ``write_slverr``
@@ -450,105 +541,137 @@ Each cover point is a ``cover property`` in the bound checker of the unit
 that it observes, and is counted over every instance and every test. The
 table lists them by checker.
 
-=========================== ================================= =======================================================
-Checker                     Cover point                       Hit when
-=========================== ================================= =======================================================
-``dmsn_ingress_checker``    ``sequence_gap``                  A packet counts in SEQUENCE_GAPS
-\                           ``oversize_cut``                  A packet counts in OVERSIZE_PACKETS
-\                           ``carried_bytes``                 A first beat carries bytes of its flow
-\                           ``carried_bytes_full``            A first beat carries 63 bytes
-\                           ``empty_packet``                  A first beat is the last and has no byte
-\                           ``fault_keep_before_last``        A beat before the last has a ``tkeep`` bit clear
-\                           ``fault_keep_hole``               A last beat has a hole in ``tkeep``
-\                           ``fault_sideband_changed``        A later beat's flow, seq, stream or groups differ
-\                           ``fault_eos``                     ``eos`` differs from ``tlast``
-\                           ``fault_flow_range``              A stream packet names a flow out of range
-\                           ``collector_backpressure``        ``tvalid`` is high with no collector credit left
-\                           ``tags_exhausted``                A first beat waits with no free tag
-\                           ``history_full``                  A first beat waits with fewer than two free lines
-\                           ``rate_match_hold``               ``tvalid`` is high while the rate match holds the input
-``dmsn_collector_checker``  ``reorder_full``                  Every reorder slot is held
-\                           ``tracker_backpressure``          A candidate waits on the tracker
-\                           ``end_mark``                      A bare end mark is sent
-``dmsn_tracker_checker``    ``tracker_full``                  A candidate waits with every tracker entry in use
-\                           ``extension_walk``                A candidate goes on to an extension row
-\                           ``chain_limit_error``             A candidate reaches CHAIN_LIMIT with rows left
-\                           ``case_pair_fetched``             A row has agreeing case-sensitive and
-                                                              case-insensitive slots for one candidate
-\                           ``two_lane_lookup``               Two lookups of one candidate are taken together
-\                           ``match_drain``                   Release drains IDs beyond the first two
-\                           ``row_write_meets_lookup``        A bucket row write meets a waiting candidate
-``dmsn_cache_checker``      ``miss_merged``                   A lane 0 miss joins a fill already out
-\                           ``invalidate_waited_line``        An invalidation turns a fill stale before it returns
-\                           ``invalidate_returned_fill``      An invalidation turns a returned fill stale before it
-                                                              is installed
-\                           ``fill_table_full``               No fill entry is free
-\                           ``fill_error``                    A fill holds an error response
-``dmsn_compare_checker``    ``match_in_carried_bytes``        A match starts in the carried bytes
-\                           ``match_from_earlier_beat``       A match starts in an earlier beat of the packet
-\                           ``nocase_match``                  A case-insensitive record matches
-\                           ``malformed_record``              A record read without error gives an error result
-\                           ``read_error_record``             A record arrives with a read error
-``dmsn_release_checker``    ``report_cap_overflow``           A report lists 16 matches and sets overflow
-\                           ``first_match_overflow``          A report lists one match and sets overflow
-\                           ``report_gap``                    A report sets the gap flag
-\                           ``report_scan_error``             A report sets the scan-error flag
-\                           ``report_oversize``               A report sets the oversize flag
-\                           ``output_backpressure``           ``m_axis_tvalid`` is high with ``m_axis_tready`` low
-``dmsn_axi_read_checker``   ``fill_read_error``               A record fill beat returns an error response
-\                           ``ring_read_error``               A ring read beat returns an error response
-``dmsn_command_cover``      ``done_nop``                      A NOP completes
-\                           ``done_add_home_row``             An ADD without the new row flag completes
-\                           ``done_add_new_row``              An ADD with a new extension row completes
-\                           ``done_delete``                   A DELETE completes
-\                           ``done_unlink_slot``              An UNLINK of a slot completes
-\                           ``done_unlink_row``               An UNLINK of an extension row completes
-\                           ``done_rebuild``                  A REBUILD completes
-\                           ``done_insert``                   An INSERT completes
-\                           ``done_swap``                     A SWAP completes
-\                           ``done_commit``                   A descriptor with commit completes
-\                           ``failed_opcode`` ..              STATUS.ERROR takes code 1 (OPCODE), 2 (HEAD), 3
-                            ``failed_row``                    (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
-                                                              7 (CLASS), 8 (REBUILD), 9 (FLAGS) or 10 (ROW), one
-                                                              point each
-\                           ``restart_after_failure``         ENGINE_RESTART is written while the engine is stopped
-\                           ``failed_row_in_use``             STATUS.ERROR takes ROW for a new-row ADD on a row in use
-\                           ``failed_row_unlink_free``        STATUS.ERROR takes ROW for a row unlink of a free row
-\                           ``key_flush_with_prefetch``       A key flush drops descriptors from the prefetch buffer
-\                           ``key_flush_while_executing``     A key flush arrives while a descriptor executes
-\                           ``done_rebuild_after_clear``      A REBUILD completes after waiting for the spare's clear
-\                           ``done_rebuild_family_b``         A REBUILD naming family B completes
-\                           ``done_add_rebuilding_class``     An ADD to the class under rebuild completes
-\                           ``done_add_during_clear``         An ADD completes while a background clear runs
-``dmsn_regs_cover``         ``cause_scan_error`` ..           Each interrupt cause is raised, one point each
+=========================== ============================================= =======================================================
+Checker                     Cover point                                   Hit when
+=========================== ============================================= =======================================================
+``dmsn_ingress_checker``    ``sequence_gap``                              A packet counts in SEQUENCE_GAPS
+\                           ``oversize_cut``                              A packet counts in OVERSIZE_PACKETS
+\                           ``carried_bytes``                             A first beat carries bytes of its flow
+\                           ``carried_bytes_full``                        A first beat carries 63 bytes
+\                           ``empty_packet``                              A first beat is the last and has no byte
+\                           ``fault_keep_before_last``                    A beat before the last has a ``tkeep`` bit clear
+\                           ``fault_keep_hole``                           A last beat has a hole in ``tkeep``
+\                           ``fault_sideband_changed``                    A later beat's flow, seq, stream or groups differ
+\                           ``fault_eos``                                 ``eos`` differs from ``tlast``
+\                           ``fault_flow_range``                          A stream packet names a flow out of range
+\                           ``collector_backpressure``                    ``tvalid`` is high with no collector credit left
+\                           ``tags_exhausted``                            A first beat waits with no free tag
+\                           ``history_full``                              A first beat waits with fewer than two free lines
+\                           ``rate_match_hold``                           ``tvalid`` is high while the rate match holds the input
+``dmsn_collector_checker``  ``reorder_full``                              Every reorder slot is held
+\                           ``tracker_backpressure``                      A candidate waits on the tracker
+\                           ``end_mark``                                  A bare end mark is sent
+``dmsn_tracker_checker``    ``tracker_full``                              A candidate waits with every tracker entry in use
+\                           ``extension_walk``                            A candidate goes on to an extension row
+\                           ``chain_limit_error``                         A candidate reaches CHAIN_LIMIT with rows left
+\                           ``case_pair_fetched``                         A row has agreeing case-sensitive and
+                                                                          case-insensitive slots for one candidate
+\                           ``two_lane_lookup``                           Two lookups of one candidate are taken together
+\                           ``match_drain``                               Release drains IDs beyond the first two
+\                           ``row_write_meets_lookup``                    A bucket row write meets a waiting candidate
+``dmsn_cache_checker``      ``miss_merged``                               A lane 0 miss joins a fill already out
+\                           ``invalidate_waited_line``                    An invalidation turns a fill stale before it returns
+\                           ``invalidate_returned_fill``                  An invalidation turns a returned fill stale before it
+                                                                          is installed
+\                           ``fill_table_full``                           No fill entry is free
+\                           ``fill_error``                                A fill holds an error response
+``dmsn_compare_checker``    ``match_in_carried_bytes``                    A match starts in the carried bytes
+\                           ``match_from_earlier_beat``                   A match starts in an earlier beat of the packet
+\                           ``nocase_match``                              A case-insensitive record matches
+\                           ``malformed_record``                          A record read without error gives an error result
+\                           ``read_error_record``                         A record arrives with a read error
+``dmsn_release_checker``    ``report_cap_overflow``                       A report lists 16 matches and sets overflow
+\                           ``first_match_overflow``                      A report lists one match and sets overflow
+\                           ``report_gap``                                A report sets the gap flag
+\                           ``report_scan_error``                         A report sets the scan-error flag
+\                           ``report_oversize``                           A report sets the oversize flag
+\                           ``output_backpressure``                       ``m_axis_tvalid`` is high with ``m_axis_tready`` low
+``dmsn_axi_read_checker``   ``fill_read_error``                           A record fill beat returns an error response
+\                           ``ring_read_error``                           A ring read beat returns an error response
+``dmsn_command_cover``      ``done_nop``                                  A NOP completes
+\                           ``done_add_home_row``                         An ADD without the new row flag completes
+\                           ``done_add_new_row``                          An ADD with a new extension row completes
+\                           ``done_delete``                               A DELETE completes
+\                           ``done_unlink_slot``                          An UNLINK of a slot completes
+\                           ``done_unlink_row``                           An UNLINK of an extension row completes
+\                           ``done_rebuild``                              A REBUILD completes
+\                           ``done_insert``                               An INSERT completes
+\                           ``done_swap``                                 A SWAP completes
+\                           ``done_commit``                               A descriptor with commit completes
+\                           ``failed_opcode`` ..                          STATUS.ERROR takes code 1 (OPCODE), 2 (HEAD), 3
+                            ``failed_row``                                (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
+                                                                          7 (CLASS), 8 (REBUILD), 9 (FLAGS) or 10 (ROW), one
+                                                                          point each
+\                           ``restart_after_failure``                     ENGINE_RESTART is written while the engine is stopped
+\                           ``failed_row_in_use``                         STATUS.ERROR takes ROW for a new-row ADD on a row in use
+\                           ``failed_row_unlink_free``                    STATUS.ERROR takes ROW for a row unlink of a free row
+\                           ``key_flush_with_prefetch``                   A key flush drops descriptors from the prefetch buffer
+\                           ``key_flush_while_executing``                 A key flush arrives while a descriptor executes
+\                           ``done_rebuild_after_clear``                  A REBUILD completes after waiting for the spare's clear
+\                           ``done_rebuild_family_b``                     A REBUILD naming family B completes
+\                           ``done_add_rebuilding_class``                 An ADD to the class under rebuild completes
+\                           ``done_add_during_clear``                     An ADD completes while a background clear runs
+``dmsn_regs_cover``         ``cause_scan_error``                          ..           Each interrupt cause is raised, one point each
                             ``cause_dram_error``
-\                           ``irq_raised``                    ``irq`` is high
-\                           ``write_slverr``                  A write is answered with SLVERR
-\                           ``read_slverr``                   A read is answered with SLVERR
-\                           ``key_write_refused``             A key write is refused because its bank is in use
-\                           ``key_write_bank_a``              A key write to bank A is accepted
-\                           ``key_write_bank_b``              A key write to bank B is accepted
-\                           ``key_write_other_bank_in_use``   A key write is accepted while the other bank is in use
-``dmsn_hash_checker``       ``family_b_probe``                A valid beat has a class on family B
-\                           ``mixed_families``                A valid beat uses both families
-\                           ``all_family_b``                  A valid beat has every class on family B
-``dmsn_bloom_checker``      ``set_during_clear``              A set is accepted while a background clear runs
-\                           ``family_to_b``                   A filter's family changes to B
-\                           ``clear_completed``               A clear other than the reset sweep completes
-\                           ``family_b_probe``                A beat probes a family-B filter
-``dmsn_top_checker``        ``rebuild_under_traffic``         A REBUILD runs with a beat in the front pipeline or a
-                                                              packet in progress
-\                           ``insert_under_traffic``          An INSERT runs likewise
-\                           ``swap_under_traffic``            A SWAP runs likewise
-\                           ``swap_waits_for_packet``         A SWAP waits while a packet in progress holds the old map
-\                           ``delete_during_fill``            A DELETE turns a fill stale
-\                           ``key_write_under_traffic``       A key write is accepted with a beat in the front pipeline
-                                                              or a packet in progress
-\                           ``reset_under_traffic``           ``rst_n`` falls with a packet in progress or output
-                                                              pending
-\                           ``reset_during_rebuild``          ``rst_n`` falls during a rebuild with a packet in
-                                                              progress
-=========================== ================================= =======================================================
+\                           ``irq_raised``                                ``irq`` is high
+\                           ``write_slverr``                              A write is answered with SLVERR
+\                           ``read_slverr``                               A read is answered with SLVERR
+\                           ``key_write_refused``                         A key write is refused because its bank is in use
+\                           ``key_write_bank_a``                          A key write to bank A is accepted
+\                           ``key_write_bank_b``                          A key write to bank B is accepted
+\                           ``key_write_other_bank_in_use``               A key write is accepted while the other bank is in use
+``dmsn_hash_checker``       ``family_b_probe``                            A valid beat has a class on family B
+\                           ``mixed_families``                            A valid beat uses both families
+\                           ``all_family_b``                              A valid beat has every class on family B
+``dmsn_bloom_checker``      ``set_during_clear``                          A set is accepted while a background clear runs
+\                           ``family_to_b``                               A filter's family changes to B
+\                           ``clear_completed``                           A clear other than the reset sweep completes
+\                           ``family_b_probe``                            A beat probes a family-B filter
+``dmsn_top_checker``        ``rebuild_under_traffic``                     A REBUILD runs with a beat in the front pipeline or a
+                                                                          packet in progress
+\                           ``insert_under_traffic``                      An INSERT runs likewise
+\                           ``swap_under_traffic``                        A SWAP runs likewise
+\                           ``swap_waits_for_packet``                     A SWAP waits while a packet in progress holds the old map
+\                           ``delete_during_fill``                        A DELETE turns a fill stale
+\                           ``key_write_under_traffic``                   A key write is accepted with a beat in the front pipeline
+                                                                          or a packet in progress
+\                           ``reset_under_traffic``                       ``rst_n`` falls with a packet in progress or output
+                                                                          pending
+\                           ``reset_during_rebuild``                      ``rst_n`` falls during a rebuild with a packet in
+                                                                          progress
+``dmsn_reassembly_checker`` ``cover_reassembly_hold``                     A hold creates a hole entry
+\                           ``cover_reassembly_append``                   A hold appends to a holding entry
+\                           ``cover_reassembly_join``                     A segment joins a releasing entry
+\                           ``cover_reassembly_refuse_join``              A refused segment starts a flush and joins it
+\                           ``cover_reassembly_fill_release``             An entry is released after a filled hole
+\                           ``cover_reassembly_flush_release``            An entry is released as a flush
+\                           ``cover_reassembly_timeout_flush``            The age scan flushes an entry
+\                           ``cover_reassembly_flush_all``                Turning reassembly off flushes a holding entry
+\                           ``cover_reassembly_line_boundary``            Released beats cross a line with no bubble
+\                           ``cover_reassembly_segment_boundary``         Released beats cross a segment with no bubble
+\                           ``cover_reassembly_admission_limit``          A hold is refused at the admission level
+\                           ``cover_reassembly_join_at_limit``            A join takes the reserve
+\                           ``cover_reassembly_descriptors_exhausted``    Every descriptor is in use
+\                           ``cover_reassembly_entries_exhausted``        Every hole entry is in use
+``dmsn_ingress_checker``    ``cover_ingress_hold_new``                    A segment is held for a flow that holds nothing
+\                           ``cover_ingress_hold_append``                 A contiguous segment is held behind others
+\                           ``cover_ingress_join``                        A segment joins a release
+\                           ``cover_ingress_refuse_join``                 A refused segment starts a flush of its flow
+\                           ``cover_ingress_off_join``                    A segment of a holding flow joins after reassembly is off
+\                           ``cover_ingress_refused_no_entry``            A hold is refused for want of a hole entry
+\                           ``cover_ingress_refused_no_room``             A contiguous hold is refused for room
+\                           ``cover_ingress_behind_unchanged``            A segment behind leaves the context unchanged
+\                           ``cover_ingress_behind_restart``              A segment behind restarts the context at its end
+\                           ``cover_ingress_zero_bytes``                  A zero-byte segment leaves the context unchanged
+\                           ``cover_ingress_fill_request``                A scanned segment fills its flow's hole
+\                           ``cover_ingress_flush_request``               A scanned segment passes its flow's hole
+\                           ``cover_ingress_released_accepted``           A released first beat is accepted
+\                           ``cover_ingress_input_waiting_for_release``   ``tvalid`` is high while a release is pending
+\                           ``input_waits_for_decision``                  ``tvalid`` is high while a holding flow's segment awaits its decision
+``dmsn_top_checker``        ``cover_top_held_report``                     A report with the held flag leaves
+\                           ``cover_top_release_ahead_of_input``          A released packet is scanned while input waits
+``dmsn_regs_checker``       ``reassembly_turned_off``                     A CTRL write clears REASSEMBLY
+=========================== ============================================= =======================================================
 
 Directed Cover Points
 =====================

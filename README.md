@@ -5,19 +5,21 @@ inspection, written in SystemVerilog. It scans 32 payload bytes per cycle
 (8 in the small build) against up to 16,384 literal signatures of 2 to 64
 bytes. A Bloom filter stage that never stalls raises candidates, and every
 candidate is verified exactly against signature records read from DRAM
-through a record cache. Matches are found across TCP segment boundaries, and
-signatures are added and deleted without a pause through generation-numbered
-updates. The filter hashes are keyed by a secret key that the host replaces
+through a record cache. Matches are found across TCP segment boundaries, also
+when segments arrive out of order, and signatures are added and deleted
+without a pause through generation-numbered updates. The filter hashes are keyed by a secret key that the host replaces
 while traffic runs, so payload cannot be built to collide with loaded keys.
 
-This is release 1.1 of the block, and its VERSION register reads 0x0101.
+This is release 1.2 of the block, and its VERSION register reads 0x0102.
 
 ## Block diagram
 
 ```
  s_axis --> ingress --> window --> hash --> bloom --> collector --> tracker --> cache --> AXI read --> m_axi
   (payload) | flow ctx                       ^          |            | bucket     |   record fills
-            |                                |          |            | table      v
+            | ^   |                          |          |            | table      v
+            | |   v held segments            |          |            |            |
+            | reassembly buffer              |          |            |            |
             v                                |          |            +------> compare <-- history
          history ------------------------> release <---+  reorder writes            window reads
                                               |
@@ -54,6 +56,13 @@ This is release 1.1 of the block, and its VERSION register reads 0x0101.
   with, and rotation through the spare filter class by class. A key write to
   a bank in use is refused, a retired filter is cleared in the background,
   and no true occurrence is missed during a rotation.
+- TCP reassembly: a segment that arrives ahead of its flow's expected
+  sequence (within HOLD_WINDOW) is held on chip and enters the scanner once
+  the missing bytes have been scanned, so a signature split across a
+  reordering is found. One hole per flow, 64 hole entries and 2,048 lines of
+  64 bytes in the large build, a timeout flush after HOLD_LIMIT cycles, a
+  forward-only expected sequence, and a held flag in the report. In-order
+  traffic is never held and never waits.
 
 ## Builds
 
@@ -75,10 +84,13 @@ of the whole build.
 
 ## Build and test
 
-The test command is `make lint elab test mutants formal coverage`, which is
-what continuous integration runs (`.ci/run`). Python packages are listed in
-`dv/requirements.txt`. Most random and directed top-level tests run on the
-small build. The large build runs the line-rate, latency and adversarial
+The test command is `make lint elab mutants formal coverage`, which is what
+continuous integration runs (`.ci/run`). The coverage run runs every
+registered test once on Verilator and judges each result as `make test` does,
+known failures included, so continuous integration does not run `make test`,
+which runs the same tests on the simulator without coverage. Python packages
+are listed in `dv/requirements.txt`. Most random and directed top-level tests
+run on the small build. The large build runs the line-rate, latency and adversarial
 figures, a fixed-seed random regression with errors and resets under traffic
 (`top_random_large`), heavy backpressure and a second seed
 (`top_pressure_large`), the beat-width corner cases (`top_beats_large`) and
@@ -86,19 +98,20 @@ the hash-collision attack (`top_attack_large`). The layout build runs a key
 rotation of both its classes (`top_rotation_layout`). The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
-A clean clone ran `.ci/run` in 48 minutes on 8 cores, against an aim of half an
-hour (see the known issues).
+A clean clone ran `.ci/run` in 48 minutes on 8 cores while it still ran
+`make test` ahead of the coverage run, against an aim of half an hour (see the
+known issues).
 
 | Target       | What it does                                                           |
 |--------------|------------------------------------------------------------------------|
 | `make lint`  | Verilator `-Wall` and slang on each build, waivers in lint/ and the Makefile |
 | `make elab`  | Synthesis elaboration of each build: no latch, loop, undriven or multiply driven net |
-| `make test`  | Every unit and top-level cocotb test on the simulator                  |
+| `make test`  | Every unit and top-level cocotb test on the simulator (not in CI)      |
 | `make test-NAME` | One registered test (names in dv/unit/*/test.mk and dv/top/test.mk) |
 | `make mutants` | The planted-fault table in dv/mutants.tsv, each fault in a copy     |
 | `make formal` | SymbiYosys properties of the tracker and release on the layout build |
 | `make coverage` | Line, branch and cover-point coverage of every registered test on Verilator |
-| `make model` | The Murphi models of the update protocol, the cache pipeline and key rotation (not in CI) |
+| `make model` | The Murphi models of the update protocol, the cache pipeline, key rotation and the reassembly hold pipeline (not in CI) |
 | `make synth` | Synthesis of the large and small builds at the slow corner with the RAM macros, and a summary of area and timing (not in CI); `make synth-BUILD` for one build |
 | `make pnr`   | Layout of the layout build unit by unit at both corners, equivalence of each routed unit, and `make gate` (not in CI) |
 | `make gate`  | The gate-level scan test and reset check of the layout build's netlist (not in CI) |
@@ -125,6 +138,11 @@ latest run on this repository. Targets are those of the requirements.
 | Same payload after rotation to a random key | >= 98%, normal candidate rate | 0.54, 99.17% | `make test-top_attack_large` (collision_attack) |
 | Suffix-replay payload under a random key (listed weakness) | measured | 29.7, 3.09% | `make test-top_attack_large` (suffix_replay) |
 | Latency, all records cached, small / large | <= 48 cycles | 47 / 46 | `make test-top_figures`, `make test-top_figures_large` |
+| Same workload, another seed, reassembly on (missed, see known issues) | <= 48 cycles | 50 / 49 | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (latency_hit) |
+| Latency, all records cached, in-order stream segments with reassembly on, small / large | <= 48 cycles | 46 / 46 | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (latency_hit_stream) |
+| Beats accepted at line rate with reassembly on, in-order segments, small / large | >= 98% | 99.44% / 98.65% | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (line_rate) |
+| Same, 1% / 5% of segments swapped with their neighbour, small build | recorded | 98.01% / 94.90% (1.45% / 4.75% of beats held) | `make test-top_reassembly_figures` |
+| Same, large build | recorded | 98.21% / 95.71% (0.36% / 2.84% of beats held) | `make test-top_reassembly_figures_reordered_large` |
 | Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 305 / 303 | `make test-top_figures`, `make test-top_figures_large` |
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Engine cycles per ADD; right after a REBUILD; to the class under rebuild | <= 32 | 18 max, 14.5 mean; 16 max; 18 max | `make test-add_cost` |
@@ -133,6 +151,7 @@ latest run on this repository. Targets are those of the requirements.
 | Mutants killed or proved equivalent | 30, at most 2 waived | 39 rows: 35 killed, 2 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Update protocol, cache pipeline and key rotation models | no error | no error (5.2, 0.2 and 4.0 million states) | `make model` |
+| Reassembly hold pipeline model, withhold 2 and 3, two hole entries | no error | no error (0.39, 0.28 and 0.93 million states); each of its 7 switches ends in a counterexample | `make model` |
 | Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +14 / +41 ps | `make synth` |
 | Layout build laid out by unit: standard cells, macros, area with macros | none set | 391,405 cells, 44 macros, 63,722 um2 | `make pnr` |
 | Nets routed, nets left open | every net routed | 401,672 routed, 0 open | `make pnr` |
