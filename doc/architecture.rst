@@ -141,7 +141,10 @@ History buffer
 The history is a ring of 64-byte lines. Every packet takes one tail line,
 written with the carried bytes right-aligned (byte 63 is the byte before
 payload byte 0), followed by its payload lines, written a beat at a time.
-Ingress allocates lines in order and reserves two at a packet's first beat.
+Ingress reserves two lines at a packet's first beat when it accepts it, and
+allocates them in order at S3, after the hold decision, so a segment
+diverted to the reassembly buffer takes no line and its reservation is
+refunded.
 Release frees a packet's lines (``release_ingress_lines_free_*``) and tag
 (``release_ingress_tag_free``) after its report has left, in packet order.
 The packet table entry for a tag is written at the first beat
@@ -157,7 +160,11 @@ Ingress withholds ``s_axis_tready`` for ``PACKET_WITHHOLD`` cycles
 (``HEADER_BEATS`` plus one, so that the output has slack to drain a backlog)
 after accepting a packet's last beat, and for one more cycle for every
 ``release_ingress_report_beat`` pulse, which release sends for each report
-beat beyond the header beats.
+beat beyond the header beats. The reassembly hold pipeline relies on these
+cycles too. With at least two cycles between a last beat and the next first
+beat, a hole entry that one segment creates at S3 is seen by the next
+segment's lookup at S1, and at most one segment is accepted and undecided
+when a flush begins.
 
 Filter writes and map changes
 -----------------------------
@@ -264,6 +271,11 @@ Ingress      4       S0 arbiter (released beats first at a packet boundary),
                      hold decision, divert with refund, tag and line
                      allocation, commit suppression, tail select and shift.
                      S4 outputs, context write and release request
+Reassembly   2, 7    Flow search at ingress S1, registered to S2 and S3,
+                     where the entry's fields are read from flops. Age scan
+                     of one entry a cycle, with the age compare in its own
+                     stage. Release reader: about 7 cycles from the pick of
+                     an entry to its first beat, then one beat a cycle
 Window       1       History select, fold and window validity
 Hash         2       S1 keyed bytes of both families. S2 per-distance
                      products, per-class increments, prefix XOR across
@@ -377,6 +389,15 @@ Keyed hashes                Both families hash every window. 2 families x 32
                             and the family select 24,576 two-input muxes. The
                             keyed bytes (8,192 flops) are the stage register,
                             so the unit keeps its two stages
+Reassembly buffer           2,048 lines of 64 bytes are 4,096 words of 256
+                            bits in 256 register-file macros of 64 x 64. The
+                            next-line RAM and the free line list (2,048 x 11
+                            bits each) take 32 macros each and the 256
+                            descriptors of 92 bits take 8, so the buffer
+                            holds 328 macros (76,780 um2), 162 in the small
+                            build and 16 in the layout build. Descriptor
+                            links, the free descriptor list and the 64 hole
+                            entries are flops. A hold needs 288 lines free
 =========================== ==================================================
 
 Target Workloads

@@ -116,7 +116,9 @@ The run exits non-zero when any of these holds:
 
 * a model does not build, which is reported as "not built" with the first
   error,
-* a test fails, times out or writes no coverage file,
+* a test fails, times out, is killed by a signal, passes no case, or writes
+  no coverage file, judged as ``make test`` judges it (a case named in
+  ``dv/known_failing.txt`` is reported and does not fail the run),
 * an RTL file is compiled by no model whose tests ran,
 * the line or branch figure is under the target,
 * a cover point is not hit, or is in no model that ran ("not built").
