@@ -4,8 +4,8 @@
 
 # The layout build is laid out unit by unit, because it synthesizes to over
 # 250,000 cells. Units run one after another, the largest last.
-LAYOUT_UNITS    ?= window axi_read hash collector regs command ingress compare \
-                   release tracker cache bloom history
+LAYOUT_UNITS    ?= window axi_read hash collector reassembly regs command ingress \
+                   compare release tracker cache bloom history
 LAYOUT_CONFIG   := syn/layout/config.mk
 LAYOUT_REPORT   := syn/layout/layout_report.py
 LAYOUT_CORES    ?= 4
