@@ -394,7 +394,7 @@ Reassembly buffer           2,048 lines of 64 bytes are 4,096 words of 256
                             next-line RAM and the free line list (2,048 x 11
                             bits each) take 32 macros each and the 256
                             descriptors of 92 bits take 8, so the buffer
-                            holds 328 macros (76,780 um2), 162 in the small
+                            holds 328 macros (76,778 um2), 162 in the small
                             build and 16 in the layout build. Descriptor
                             links, the free descriptor list and the 64 hole
                             entries are flops. A hold needs 288 lines free

@@ -66,24 +66,30 @@ Empty packets                                   A packet of zero bytes costs one
 Mutant table                                    The first mutant run was made before the table
                                                 was committed
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 41 ps in the
-                                                small build (record cache first stage, tag
-                                                compare to waiting-list allocation) and 14 ps
-                                                in the large build (tracker match store read
-                                                address). No layout of a full-size build was
-                                                run to confirm it (``make synth``)
+                                                the layout at the slow corner, by 7 ps in the
+                                                small build and 21 ps in the layout build on
+                                                one path: the hold window register, the window
+                                                compare and hold decision of ingress S3, and
+                                                the adder of the reassembly buffer's free line
+                                                count (48 cells in the small build). The large
+                                                build meets it by 15 ps (tracker entry pointer
+                                                to the match store read address) and by 17 ps
+                                                on the same reassembly path. No layout of a
+                                                full-size build was run to confirm it
+                                                (``make synth``)
 Unbuffered paths                                Timed as synthesis writes it, before any buffer
                                                 is added, the netlist misses the clock on nets
-                                                of high fan-out, down to -1,607 ps (small,
-                                                record cache) and -6,211 ps (large, history
-                                                read address to 32 macros). Layout must build
+                                                of high fan-out, down to -2,083 ps (small,
+                                                record cache) and -5,845 ps (large, history
+                                                packet-table read to the line RAM read address,
+                                                which drives 32 macros). Layout must build
                                                 buffer trees on them (``make synth``)
 Key write decision path                         A key write is refused from the engine's claim,
                                                 which is combinational from the head of the
                                                 prefetch buffer through the filter map and
                                                 family bits into the register block's write
-                                                response. Timed unbuffered it has 150 ps of
-                                                slack in the large build and 353 ps in the
+                                                response. Timed unbuffered it has 161 ps of
+                                                slack in the large build and 215 ps in the
                                                 small (``make synth``)
 Hold and reset timing                           Synthesis times setup at one corner only. Hold
                                                 and the minimum port delays, and recovery and
@@ -95,15 +101,15 @@ Memory limit                                    Synthesis builds arrays of up to
                                                 in flops. Another array of 4,097 to 8,192 bits
                                                 that does not use a RAM wrapper would also
                                                 become flops without stopping the run
-Layout by unit                                  The layout build synthesizes to about 280,000
-                                                cells, so its 13 units are laid out apart and
+Layout by unit                                  The layout build synthesizes to about 300,000
+                                                cells, so its 14 units are laid out apart and
                                                 the wiring between them and the reset
                                                 synchronizer are not laid out. Each unit's
                                                 ports are timed with the port budgets of the
                                                 constraints (500 ps maximum, 50 ps minimum),
                                                 not with its neighbours' paths. The Bloom and
-                                                history units are laid out whole at over
-                                                40,000 cells each (``make pnr``)
+                                                history units are laid out whole at about
+                                                78,000 and 109,000 routed cells (``make pnr``)
 Reset budget of the units                       A unit's ``rst_n`` is timed as an input
                                                 launched at the ideal clock edge with the data
                                                 port budgets. The synchronizer's own clock

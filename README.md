@@ -73,8 +73,8 @@ This is release 1.2 of the block, and its VERSION register reads 0x0102.
 | layout | 4              | 16    | 8               | 16             | rtl/dmsn_layout.f  | dmsn_top_layout   |
 
 The layout build is a reduced size of the same RTL for place-and-route
-trials. It still synthesizes to about 280,000 cells, so `make pnr` lays it
-out unit by unit (its 13 units below `dmsn_top`), each from the same layout
+trials. It still synthesizes to about 300,000 cells, so `make pnr` lays it
+out unit by unit (its 14 units below `dmsn_top`), each from the same layout
 settings (`syn/layout/config.mk`) and the same constraints as synthesis
 (`syn/dmsn.sdc`), at 400 MHz and at the slow (WC) and fast (BC) corners of
 the ASAP7 platform. A unit's `rst_n` carries the synchronized reset and is
@@ -152,15 +152,15 @@ latest run on this repository. Targets are those of the requirements.
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Update protocol, cache pipeline and key rotation models | no error | no error (5.2, 0.2 and 4.0 million states) | `make model` |
 | Reassembly hold pipeline model, withhold 2 and 3, two hole entries | no error | no error (0.39, 0.28 and 0.93 million states); each of its 7 switches ends in a counterexample | `make model` |
-| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +14 / +41 ps | `make synth` |
-| Layout build laid out by unit: standard cells, macros, area with macros | none set | 391,405 cells, 44 macros, 63,722 um2 | `make pnr` |
-| Nets routed, nets left open | every net routed | 401,672 routed, 0 open | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +15 / +7 ps | `make synth` |
+| Layout build laid out by unit: standard cells, macros, area with macros | none set | 407,298 cells, 60 macros, 70,111 um2 | `make pnr` |
+| Nets routed, nets left open | every net routed | 418,708 routed, 0 open | `make pnr` |
 | Router DRC violations | 0 | 0 | `make pnr` |
-| Worst setup slack at 400 MHz, WC / BC | >= 0 | 701.7 / 1235.3 ps | `make pnr` |
-| Worst hold slack, WC / BC | >= 0 | 13.9 / 5.1 ps | `make pnr` |
-| Worst reset recovery slack, WC / BC | >= 0 | 895.6 / 1467.4 ps | `make pnr` |
-| Worst reset removal slack, WC / BC | >= 0 | 20.3 / 29.2 ps | `make pnr` |
-| Routed units proved equal to their RTL | every unit, exit 0 | 13 of 13 | `make pnr` |
+| Worst setup slack at 400 MHz, WC / BC | >= 0 | 290.8 / 906.1 ps | `make pnr` |
+| Worst hold slack, WC / BC | >= 0 | 13.9 / 5.3 ps | `make pnr` |
+| Worst reset recovery slack, WC / BC | >= 0 | 906.6 / 1485.2 ps | `make pnr` |
+| Worst reset removal slack, WC / BC | >= 0 | 20.3 / 31.9 ps | `make pnr` |
+| Routed units proved equal to their RTL | every unit, exit 0 | 14 of 14 | `make pnr` |
 | Directed scan on the synthesized netlist, reports checked | pass | pass | `make gate` (run by `make pnr`) |
 | Control outputs known after reset from X, synthesized netlist | every one | all 10 in each of the 200 cycles after reset | `make gate` (run by `make pnr`) |
 
@@ -173,9 +173,25 @@ macros.
 
 | Build  | Cells   | Standard-cell area (um2) | Flops   | fakeregfile_64x64 | fakeram7_256x32 | Worst slack (ps) | Make target |
 |--------|---------|--------------------------|---------|-------------------|-----------------|------------------|-------------|
-| large  | 1,099,311 | 155,447                | 142,299 | 4,397             | 0               | +14              | `make synth` |
-| small  | 426,603 | 61,736                   | 69,347  | 1,704             | 0               | +41              | `make synth` |
-| layout | 279,226 | 43,670                   | 76,139  | 44                | 0               | +39              | `make synth-layout` (run by `make pnr`) |
+| large  | 1,166,771 | 165,081                | 158,293 | 4,725             | 0               | +15              | `make synth` |
+| small  | 453,763 | 65,567                   | 74,617  | 1,866             | 0               | +7               | `make synth` |
+| layout | 303,471 | 46,279                   | 80,423  | 60                | 0               | +21              | `make synth-layout` (run by `make pnr`) |
+
+Against release 1.1 the large build has 67,460 more cells and 328 more
+macros, the small build 27,160 more cells and 162 more macros, and the layout
+build 24,245 more cells and 16 more macros. Every new macro is in the
+reassembly buffer. The worst path
+of the small and layout builds runs from the hold window register through the
+hold decision of ingress into the reassembly buffer's free line count, and
+the large build's is the tracker's match store read address (see the known
+issues).
+
+All 14 units of the layout build were laid out in this release's run: the
+new reassembly unit, the five units that changed with it (ingress, regs,
+compare, release and history) and the eight whose RTL is unchanged since
+release 1.1, so every layout figure above is from the current RTL. The worst
+setup slack of the layout is in the ingress unit, on the release compare of
+stage S4 to its output port.
 
 The known issues and weaknesses are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
