@@ -84,7 +84,7 @@ mutants:
 	  --equivalent $(MUTANT_EQUIVALENT)
 
 # ----------------------------------------------------------------------------
-# Formal: tracker and release properties on the layout build (doc/formal.rst)
+# Formal: tracker, release and reassembly properties on the layout build (doc/formal.rst)
 # ----------------------------------------------------------------------------
 .PHONY: formal
 formal:

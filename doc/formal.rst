@@ -4,48 +4,61 @@ Damson-DPI Formal Verification
 
 .. sectnum::
 
-The ordering rules of the verification tracker and of report and release are
-checked with SymbiYosys on the layout build. Each unit is placed in a harness
+The ordering rules of the verification tracker and of report and release, and
+the ownership, order and reserve rules of the reassembly buffer, are checked
+with SymbiYosys on the layout build. Each unit is placed in a harness
 that drives its inputs from free variables and constrains them, with
 ``assume``, to the contracts of its neighbours in the architecture document
 (section "Unit Interfaces"). A checker module keeps ghost state (shadow slot
 and entry tables, counters and the reports to expect) built from the unit's
 ports and a few internal signals, and states every property as one Boolean
 term. Under ``FORMAL`` the terms are checked with immediate assertions.
-Otherwise the same terms are checked with concurrent assertions, and the
-checker is bound into the unit for simulation.
+Otherwise the same terms of the tracker and release checkers are checked with
+concurrent assertions, and the checker is bound into the unit for simulation.
 
-Every safety property of both units is proved for every depth, 13 of them
-by k-induction and two by ``pdr``. Induction closes because strengthening
-invariants, which are properties in their own right, tie the ghost state to
-the unit's queues, pipelines, entry states, report slots and output queue.
-The three progress properties are bounded at 24 cycles, because abc ``pdr``
-does not close them in the time a task may take and the invariants that
-k-induction needs have not been written (section Limits).
+Every safety property of the tracker and of release is proved for every
+depth, 13 of them by k-induction and two by ``pdr``. Induction closes because
+strengthening invariants, which are properties in their own right, tie the
+ghost state to the unit's queues, pipelines, entry states, report slots and
+output queue. The three progress properties are bounded at 24 cycles,
+because abc ``pdr`` does not close them in the time a task may take and the
+invariants that k-induction needs have not been written (section Limits).
+
+The 12 reassembly properties are bounded, at 22 to 30 cycles from reset
+depending on the task. Their induction needs invariants over the linked
+lists of lines and descriptors held in the buffer's RAMs, which have not been
+written, and the bounds do not reach a line taken back from the free line
+list (section Limits).
 
 Files
 =====
 
 The table lists the files.
 
-=================================== ==================================================
-File                                Contents
-=================================== ==================================================
-``formal/dmsn_tracker_formal.sv``   Tracker checker, its ghost state and bind
-``formal/dmsn_tracker_harness.sv``  Tracker harness, neighbour contracts, invariants
-``formal/dmsn_tracker.sby``         Tracker runs, one task per property group
-``formal/dmsn_release_formal.sv``   Release checker, its ghost state and bind
-``formal/dmsn_release_harness.sv``  Release harness, neighbour contracts, invariants
-``formal/dmsn_release.sby``         Release runs, one task per property group
-``formal/Makefile``                 Runs every task and prints the results
-=================================== ==================================================
+====================================== ===================================================
+File                                   Contents
+====================================== ===================================================
+``formal/dmsn_tracker_formal.sv``      Tracker checker, its ghost state and bind
+``formal/dmsn_tracker_harness.sv``     Tracker harness, neighbour contracts, invariants
+``formal/dmsn_tracker.sby``            Tracker runs, one task per property group
+``formal/dmsn_release_formal.sv``      Release checker, its ghost state and bind
+``formal/dmsn_release_harness.sv``     Release harness, neighbour contracts, invariants
+``formal/dmsn_release.sby``            Release runs, one task per property group
+``formal/dmsn_reassembly_formal.sv``   Reassembly checker and its ghost state
+``formal/dmsn_reassembly_harness.sv``  Reassembly harness, ingress model, contract, covers
+``formal/dmsn_reassembly.sby``         Reassembly runs, one task per property group
+``formal/Makefile``                    Runs every task and prints the results
+====================================== ===================================================
 
 The sources are read with ``read_slang`` and ``DMSN_BUILD_LAYOUT``, so every
 size is the layout figure (``TRACKER_ENTRIES`` 8, ``REORDER_ENTRIES`` 16,
 ``TAGS`` 16, 4 slots a bucket row, 4-byte beats). The RAM wrappers are their
 flop models. The tracker sources are ``dmsn_tracker.sv`` and
 ``dmsn_tracker_entries.sv``, and the release sources are ``dmsn_release.sv``,
-``dmsn_reorder.sv`` and ``dmsn_egress.sv``.
+``dmsn_reorder.sv`` and ``dmsn_egress.sv``. The reassembly sources are
+``dmsn_reassembly.sv``, ``dmsn_reassembly_reader.sv`` and
+``dmsn_reassembly_free_list.sv``, with 64 held lines of 64 bytes, 8
+descriptors, 4 hole entries and a largest packet of 16 lines.
 
 Harnesses
 =========
@@ -114,6 +127,59 @@ Output         ``m_axis_tready`` is free.
 
 Signature IDs, end positions, generations and payload data are zero or free,
 because no property reads them.
+
+Reassembly
+----------
+
+The reassembly harness drives the buffer from a model of ingress stages S0
+to S4 (interface document, section "TCP Reassembly"). Port beats are accepted
+at S0 and reach S3, where the buffer is asked to hold them, and S4, where a
+release is requested, at fixed latency. A released beat offered by the buffer
+is taken at S0 and leaves the model, because it is never held again. The
+table gives the contracts that are assumed.
+
+============== ===================================================================
+Neighbour      Contract
+============== ===================================================================
+Input          A first beat is accepted only while no release is pending or
+               offered, no released packet is in progress and no decision wait
+               is open. No beat of either source is taken in the 2 cycles after
+               a last beat. A released beat is taken only at a boundary of the
+               port input.
+Decision wait  A port first beat at S2 may be marked as found holding. From the
+               next cycle no first beat is accepted until a port last beat
+               reaches S4.
+Hold requests  A request is made only at S3 of a port first beat, and every beat
+               of that segment is then written from S3 in order. HOLE_HOLD
+               needs ``room_new``, or ``room_append`` with a holding entry for a
+               marked segment. HOLE_JOIN names a releasing entry.
+               HOLE_REFUSE_JOIN names a holding entry for a marked segment.
+Held beats     Every beat but the last carries 0 or 4 bytes, a segment keeps at
+               most 1,024 bytes, and the length of the last beat is the sum,
+               never 0. Data, cut and TCP end are free.
+Releases       A request is made only at S4 of the last beat of a marked segment
+               that was not held, and names a holding entry.
+Quiet          High only while no port packet is in progress at S0 and no port
+               beat is in S1 to S4.
+Registers      ``REASSEMBLY`` and ``HOLD_LIMIT`` are free in every cycle.
+============== ===================================================================
+
+The harness abstracts the parts of the neighbour that decide. Each
+abstraction allows every behaviour of the real ingress and more. The table
+lists them.
+
+================================= ================================================
+Signal                            Abstraction
+================================= ================================================
+Line buffer read data             Free in every cycle (``cutpoint``)
+Flow lookup                       Not driven. The mark at S2, the found flag and
+                                  the entry of a request are free within the
+                                  contract, so a request may name an entry of
+                                  another flow.
+Hold sideband (``hold.user``)     Free
+Hold window and sequence compare  Not modelled, so every segment may be held,
+                                  joined, refused or scanned
+================================= ================================================
 
 Progress Harnesses
 ------------------
@@ -267,7 +333,8 @@ sample the cycle before the clock edge. A property marked "pdr" is proved for
 every depth by abc ``pdr`` without added invariants. A property marked
 "bounded" holds in every trace of the stated number of cycles from reset (abc
 ``bmc3`` for the tracker, Bitwuzla through ``smtbmc`` for release), and
-nothing is claimed beyond it. The run times of the tasks are given in
+nothing is claimed beyond it. The reassembly properties are bounded with
+Bitwuzla through ``smtbmc``. The run times of the tasks are given in
 section Running.
 
 Tracker
@@ -344,6 +411,50 @@ Property                    Statement                                      Kind 
                             output within 24 cycles (progress harness)
 =========================== ============================================== ============ =============
 
+Reassembly
+----------
+
+The reassembly checker keeps a bitmap of owned lines and one of owned
+descriptors, set by each take and cleared by each give at the buffer's free
+lists. For every descriptor it records the entry, the place in that entry's
+list and the sideband of the segment held with it, and for every entry the
+number of segments held and sent. The table gives the reassembly properties.
+
+===================================== ========================================== ============ =========
+Property                              Statement                                  Kind         Task
+===================================== ========================================== ============ =========
+``reassembly_line_take``              A line opened for a held beat is           bounded, 24  ownership
+                                      available and not owned
+``reassembly_line_give``              A line returned by the reader is owned     bounded, 24  ownership
+``reassembly_descriptor_take``        A hold request takes an available          bounded, 24  ownership
+                                      descriptor that is not owned
+``reassembly_descriptor_give``        A descriptor returned by the reader is     bounded, 24  ownership
+                                      owned
+``reassembly_line_exclusive``         No line in the free line list (never-used  bounded, 24  ownership
+                                      range, returned queue or head) is owned
+``reassembly_descriptor_exclusive``   No descriptor in the free descriptor list  bounded, 24  ownership
+                                      is owned
+``reassembly_line_count``             The free line list holds as many lines as  bounded, 24  counts
+                                      are not owned, the lines in use equal the
+                                      owned lines, and free, reserved and used
+                                      lines add up to 64
+``reassembly_descriptor_count``       The free descriptor list holds as many     bounded, 24  counts
+                                      descriptors as are not owned, and the
+                                      descriptors in use equal the owned ones
+``reassembly_segment_order``          The first beat of a released segment       bounded, 22  order
+                                      comes from the entry being read, carries
+                                      the sideband of the next segment held in
+                                      that entry, and that entry has a segment
+                                      left to send
+``reassembly_release_once``           When the reader finishes an entry, every   bounded, 22  order
+                                      segment held in it has been sent
+``reassembly_release_owner``          A released beat is offered only while the  bounded, 30  reserve
+                                      reader is busy with a valid releasing
+                                      entry
+``reassembly_join_room``              A join or refuse-join finds at least 16    bounded, 30  reserve
+                                      free lines and a free descriptor
+===================================== ========================================== ============ =========
+
 Reachability
 ------------
 
@@ -357,9 +468,9 @@ obligation is raised and met after a wait, so the progress properties are not
 vacuous. Its covers sit in the checkers and exist only under ``FORMAL`` and
 ``DMSN_FORMAL_PROGRESS``.
 
-=============================== ========================================== =========
+=============================== ========================================== ==========
 Cover                           Event                                      Unit
-=============================== ========================================== =========
+=============================== ========================================== ==========
 ``cover_entry_write``           Reorder write of an entry with more than   Tracker
                                 two matches
 ``cover_walk``                  Extension row read
@@ -379,12 +490,27 @@ Cover                           Event                                      Unit
                                 one cycle                                  progress
 ``cover_progress_report``       Last report beat sent while a report had
                                 been owed for at least one cycle
-=============================== ========================================== =========
+``cover_hold_new``              Hold that creates an entry                 Reassembly
+``cover_hold_append``           Hold appended to a holding entry
+``cover_join``                  Join of a releasing entry
+``cover_refuse_join``           Refuse-join of a holding entry
+``cover_second_line``           Second line opened for one segment
+``cover_fill_done``             Last beat of a fill release taken
+``cover_flush_done``            Last beat of a flush release taken
+``cover_two_segments_released`` Last beat of a segment taken with more of
+                                the entry to follow
+``cover_descriptor_reused``     Hold that takes a descriptor from the
+                                returned list
+=============================== ========================================== ==========
 
 Every cover statement was reached, within 16 cycles for the tracker and 20
 cycles for release. The progress covers were reached in cycle 6
 (``cover_progress_write``), 5 (``cover_progress_retire``) and 15
-(``cover_progress_report``).
+(``cover_progress_report``). The reassembly covers, which sit in its harness,
+were reached within 45 cycles, the last being ``cover_descriptor_reused``. A
+copy of the reassembly harness with the quiet contract removed failed
+``reassembly_release_once`` in cycle 14, because the reader then starts a list
+that a join still extends, so the order terms are evaluated.
 
 Running
 =======
@@ -394,29 +520,38 @@ prints one line per task with its result and run time in seconds. It fails
 unless every task ends in PASS. A task that times out (600 s), errors, finds a
 counterexample or ends undecided fails. The work folders, logs and any
 counterexample trace (``engine_0/trace.vcd``, or ``trace_induct.vcd`` for a
-failed induction step) are left in ``build/formal``. The table gives the
-times of one run of ``make formal JOBS=3`` on an 8-core machine shared with
-other jobs (load average from 4 to 7). The whole target took 236 s of wall
-time. With ``JOBS=8`` every task runs at once, so the longest task, the
-tracker's cover run, sets the wall time. No run with ``JOBS=8`` was made.
+failed induction step) are left in ``build/formal``. The reassembly tasks
+write their traces by simulating the Yosys witness (``vcd_sim``), and the
+reassembly cover task keeps only the witness files (``engine_0/trace*.yw``),
+because reading the RAM contents of a 45-cycle trace back from the solver
+made the task time out. The table gives the times of one run of ``make
+formal JOBS=3`` on an 8-core machine shared with other jobs (load average
+from 8 to 11). The whole target took 435 s of wall time. With ``JOBS=8``
+every task runs at once, so the longest task, the reassembly cover run, sets
+the wall time. No run with ``JOBS=8`` was made.
 
 ============================ ============ ====== ========
 Task                         Kind         Result Time (s)
 ============================ ============ ====== ========
-``tracker_ownership``        induction    pass         47
-``tracker_lookups``          induction    pass         74
-``tracker_matches``          induction    pass         51
-``tracker_progress``         bmc, 24      pass          9
-``tracker_progress_reach``   cover, 16    pass          7
-``tracker_reach``            cover, 16    pass        176
-``release_slots``            induction    pass         16
-``release_reports``          induction    pass         13
-``release_beats``            induction    pass         56
-``release_report_slot``      pdr          pass         10
-``release_capture_order``    pdr          pass         11
-``release_progress``         bmc, 24      pass         24
-``release_progress_reach``   cover, 20    pass         28
-``release_reach``            cover, 20    pass         85
+``tracker_ownership``        induction    pass         48
+``tracker_lookups``          induction    pass         73
+``tracker_matches``          induction    pass         56
+``tracker_progress``         bmc, 24      pass         12
+``tracker_progress_reach``   cover, 16    pass          8
+``tracker_reach``            cover, 16    pass        211
+``release_slots``            induction    pass         23
+``release_reports``          induction    pass         18
+``release_beats``            induction    pass         63
+``release_report_slot``      pdr          pass         13
+``release_capture_order``    pdr          pass         14
+``release_progress``         bmc, 24      pass         25
+``release_progress_reach``   cover, 20    pass         38
+``release_reach``            cover, 20    pass         94
+``reassembly_ownership``     bmc, 24      pass        120
+``reassembly_counts``        bmc, 24      pass         59
+``reassembly_order``         bmc, 22      pass         68
+``reassembly_reserve``       bmc, 30      pass         98
+``reassembly_reach``         cover, 48    pass        239
 ============================ ============ ====== ========
 
 Simulation
@@ -458,6 +593,14 @@ are evaluated. A copy of the release checker with its fetch invariant made
 false failed all 8 release tests, so the invariants are evaluated as well.
 The tracker invariants and the harness invariants of release exist only in
 the proofs.
+
+The reassembly checker is not bound into the unit and has no concurrent
+form. Each of its terms repeats a term of the unit's own bound checker,
+``rtl/checkers/dmsn_reassembly_checker.sv`` (lines and descriptors taken and
+given once, the free list totals, the segment order within an entry, every
+segment of an entry released, beats only from a releasing entry and joins
+with room), which already runs in every test whose design contains the
+buffer. The simulation side of these rules is left to that checker.
 
 Limits
 ======
@@ -504,3 +647,29 @@ layouts in the harnesses and the release checker must follow any change to
 those structures. A change to the RTL that breaks such a name stops the
 elaboration of the proof, which fails the run, while a change to a layout
 that keeps its width shows only as a failed proof.
+
+The reassembly properties are bounded, and nothing is claimed beyond their
+depths (24 cycles for ownership and counts, 22 for order, 30 for reserve).
+The time per cycle grows steeply past about 20 cycles in every task (the
+order task took 51 s to check cycle 21 and 132 s to reach cycle 23), which
+sets the depths. The free lists hand out never-used indexes before returned
+ones, so the first line taken back from the returned list needs 64 lines
+opened, far beyond any bound. Within the bounds the returned lists only fill,
+and the take terms never see a reused line or descriptor. The cover task
+first takes a returned descriptor in cycle 45. A join or refuse-join with
+fewer than 32 lines free needs more than 16 lines held, so
+``reassembly_join_room`` is checked only with ample room.
+
+A proof by k-induction needs invariants that give every owned line and
+descriptor its place: the segment and position of each line along the line
+links, the descriptor chain of each entry from its first to its last
+descriptor, the free list queues without repeats, the segment being written
+with its reservation, and the reader's fetch, segment queue, walk and output
+queue. These invariants have not been written.
+
+The reassembly harness leaves out the hold window, the sequence compare and
+the flow lookup. Any segment may be held, joined, refused or scanned within
+the contract, and a request may name an entry of another flow, so the runs
+cover more behaviour than ingress produces. The S2 mark that opens the
+decision wait is free, and only marked segments may append, refuse-join or
+request a release.

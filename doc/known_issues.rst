@@ -54,9 +54,19 @@ Formal depth                                    The three progress properties ar
                                                 abc pdr on them were stopped undecided after
                                                 6 to 7 minutes, and the invariants needed for
                                                 k-induction have not been written. The 15
-                                                safety properties are proved for every depth
-                                                (``make formal``, Damson-DPI Formal
-                                                Verification, section Limits)
+                                                safety properties are proved for every depth.
+                                                The reassembly buffer's ownership, count,
+                                                order and reserve properties are bounded at
+                                                22 to 30 cycles from reset, because the
+                                                invariants over its RAM chains, free lists
+                                                and reader pipeline have not been written. At
+                                                those depths no line comes back from the
+                                                returned list, no descriptor is reused, and a
+                                                join is checked only with ample room; the
+                                                top-level tests and the bound checker cover
+                                                those cases in simulation (``make formal``,
+                                                Damson-DPI Formal Verification, section
+                                                Limits)
 Cover points in generate loops                  Verilator counts the instances of a cover
                                                 property in a generate loop as one point, so the
                                                 comparator's cover points do not tell its two lanes

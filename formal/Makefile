@@ -1,17 +1,19 @@
 # ============================================================================
-# Makefile : SymbiYosys runs of the tracker and release properties
+# Makefile : SymbiYosys runs of the tracker, release and reassembly properties
 # ============================================================================
 
 BUILD_DIR ?= ../build/formal
 JOBS      ?= $(shell nproc)
 
-TRACKER_TASKS := ownership lookups matches progress progress_reach reach
-RELEASE_TASKS := slots reports beats report_slot capture_order progress progress_reach reach
+TRACKER_TASKS    := ownership lookups matches progress progress_reach reach
+RELEASE_TASKS    := slots reports beats report_slot capture_order progress progress_reach reach
+REASSEMBLY_TASKS := ownership counts order reserve reach
 
 # Longest runs first, so the job slots fill evenly
-RUNS := tracker_lookups tracker_matches tracker_ownership release_report_slot release_reach \
-        tracker_reach release_beats release_progress release_capture_order release_slots \
-        release_reports release_progress_reach tracker_progress tracker_progress_reach
+RUNS := reassembly_reach reassembly_ownership reassembly_reserve tracker_lookups \
+        tracker_matches tracker_ownership release_report_slot release_reach tracker_reach \
+        reassembly_order reassembly_counts release_beats release_progress release_capture_order \
+        release_slots release_reports release_progress_reach tracker_progress tracker_progress_reach
 
 .PHONY: all runs summary
 all:
@@ -28,6 +30,9 @@ tracker_%:
 release_%:
 	@sby -f -d $(BUILD_DIR)/$@ dmsn_release.sby $* > $(BUILD_DIR)/$@.log 2>&1
 
+reassembly_%:
+	@sby -f -d $(BUILD_DIR)/$@ dmsn_reassembly.sby $* > $(BUILD_DIR)/$@.log 2>&1
+
 # ----------------------------------------------------------------------------
 # Results: every run must end in PASS
 # ----------------------------------------------------------------------------
@@ -35,7 +40,8 @@ release_%:
 # time is the run's wall-clock time.
 summary:
 	@fail=0; \
-	for run in $(addprefix tracker_,$(TRACKER_TASKS)) $(addprefix release_,$(RELEASE_TASKS)); do \
+	for run in $(addprefix tracker_,$(TRACKER_TASKS)) $(addprefix release_,$(RELEASE_TASKS)) \
+	           $(addprefix reassembly_,$(REASSEMBLY_TASKS)); do \
 	  if [ -f $(BUILD_DIR)/$$run/status ]; then \
 	    read result code cpu < $(BUILD_DIR)/$$run/status; \
 	    seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $(BUILD_DIR)/$$run/logfile.txt); \

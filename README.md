@@ -109,7 +109,7 @@ known issues).
 | `make test`  | Every unit and top-level cocotb test on the simulator (not in CI)      |
 | `make test-NAME` | One registered test (names in dv/unit/*/test.mk and dv/top/test.mk) |
 | `make mutants` | The planted-fault table in dv/mutants.tsv, each fault in a copy     |
-| `make formal` | SymbiYosys properties of the tracker and release on the layout build |
+| `make formal` | SymbiYosys properties of the tracker, release and reassembly buffer on the layout build |
 | `make coverage` | Line, branch and cover-point coverage of every registered test on Verilator |
 | `make model` | The Murphi models of the update protocol, the cache pipeline, key rotation and the reassembly hold pipeline (not in CI) |
 | `make synth` | Synthesis of the large and small builds at the slow corner with the RAM macros, and a summary of area and timing (not in CI); `make synth-BUILD` for one build |
@@ -150,6 +150,7 @@ latest run on this repository. Targets are those of the requirements.
 | Cover points of the test plan hit | all | 98 of 98 | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 39 rows: 35 killed, 2 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
+| Reassembly buffer properties (ownership, counts, order, reserve) | proved | 12 safety properties bounded at 22 to 30 cycles from reset, not proved for every depth; 9 covers reached | `make formal` |
 | Update protocol, cache pipeline and key rotation models | no error | no error (5.2, 0.2 and 4.0 million states) | `make model` |
 | Reassembly hold pipeline model, withhold 2 and 3, two hole entries | no error | no error (0.39, 0.28 and 0.93 million states); each of its 7 switches ends in a counterexample | `make model` |
 | Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +15 / +7 ps | `make synth` |
