@@ -66,9 +66,15 @@ clean:
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage of every registered test on Verilator
 # ----------------------------------------------------------------------------
+# The longest top-level tests take about a quarter of an hour on an idle
+# machine with coverage on, so each test may run for 40 minutes before it is
+# stopped and counted as failed.
+COVERAGE_TIMEOUT ?= 2400
+
 .PHONY: coverage
 coverage:
-	@BUILD_DIR=$(BUILD_DIR) python3 scripts/coverage.py --jobs $(JOBS) $(if $(ONLY),--only "$(ONLY)") $(foreach t,$(TESTS),\
+	@BUILD_DIR=$(BUILD_DIR) python3 scripts/coverage.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  $(if $(ONLY),--only "$(ONLY)") $(foreach t,$(TESTS),\
 	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1))
 
 # ----------------------------------------------------------------------------
