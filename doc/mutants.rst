@@ -113,9 +113,11 @@ longer tell which copy the row names. Its equivalence proof left with it.
 Rows 33 to 42 were drawn on the lines added for hash-seed rotation, and rows
 43 to 53 on the lines added for TCP reassembly.
 
-The latest ``make mutants`` run, in the continuous integration run of a
-clean clone on 8 cores, covered the 39 rows that the table then held: 35
-killed, 2 proved equivalent and 2 waived. Once the reassembly buffer was
+The latest ``make mutants`` run, in a continuous integration run of a clean
+clone on 8 cores, covered the 49 rows that the table now holds: 43 killed, 4
+proved equivalent and 2 waived. Before that run, and before the release 1.2
+rows were drawn, the table held 39 rows (35 killed, 2 proved equivalent and 2
+waived). Once the reassembly buffer was
 added, the rows of the reassembly, ingress and register units (1 to 4, 27 and
 41 to 53) were run again with
 ``python3 scripts/mutants.py run --jobs 3 reassembly ingress regs``, and row

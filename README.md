@@ -148,7 +148,7 @@ latest run on this repository. Targets are those of the requirements.
 | Engine cycles per ADD; right after a REBUILD; to the class under rebuild | <= 32 | 18 max, 14.5 mean; 16 max; 18 max | `make test-add_cost` |
 | Line and branch coverage | >= 90% | 99.4% / 99.4% | `make coverage` |
 | Cover points of the test plan hit | all | 98 of 98 | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 39 rows: 35 killed, 2 equivalent, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 49 rows: 43 killed, 4 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Reassembly buffer properties (ownership, counts, order, reserve) | proved | 12 safety properties bounded at 22 to 30 cycles from reset, not proved for every depth; 9 covers reached | `make formal` |
 | Update protocol, cache pipeline and key rotation models | no error | no error (5.2, 0.2 and 4.0 million states) | `make model` |
