@@ -66,10 +66,11 @@ clean:
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage of every registered test on Verilator
 # ----------------------------------------------------------------------------
-# The longest top-level tests take about a quarter of an hour on an idle
-# machine with coverage on, so each test may run for 40 minutes before it is
-# stopped and counted as failed.
-COVERAGE_TIMEOUT ?= 2400
+# The longest top-level tests take up to about 35 minutes with coverage on,
+# because they start last, once the large build's model is built, and share
+# the machine. Each test may run for an hour before it is stopped and counted
+# as failed.
+COVERAGE_TIMEOUT ?= 3600
 
 .PHONY: coverage
 coverage:
