@@ -66,10 +66,9 @@ clean:
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage of every registered test on Verilator
 # ----------------------------------------------------------------------------
-# The longest top-level tests take up to about 35 minutes with coverage on,
-# because they start last, once the large build's model is built, and share
-# the machine. Each test may run for an hour before it is stopped and counted
-# as failed.
+# The longest top-level tests take up to about 25 minutes with coverage on
+# while they share the machine with the others, and longer on a busier one.
+# Each test may run for an hour before it is stopped and counted as failed.
 COVERAGE_TIMEOUT ?= 3600
 
 .PHONY: coverage

@@ -110,7 +110,7 @@ report has the form shown below.
 
 ::
 
-  COVERAGE line=99.4% branch=99.4% covers=98/98 target=90%
+  COVERAGE line=99.4% branch=99.5% covers=130/130 target=90%
 
 The run exits non-zero when any of these holds:
 
@@ -161,9 +161,10 @@ Measured Figures
 ================
 
 The figures below were measured by ``make coverage`` in a continuous
-integration run of a clean clone on 8 cores. All 52 registered tests were
-built and run on Verilator from a random start and all passed: 31 unit tests
-and 21 top-level tests. No model failed to build.
+integration run of a clean clone on 8 cores. All 63 registered tests were
+built and run on Verilator from a random start: 34 unit tests and 29
+top-level tests. Every test passed except the two latency cases listed in
+``dv/known_failing.txt``, which failed as listed. No model failed to build.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -171,26 +172,25 @@ are 100% for lines and branches except in the units named below it.
 ============ ========= ========
 Figure       Points    Measured
 ============ ========= ========
-Line         620/624   99.4%
-Branch       950/956   99.4%
-Cover points 98/98     --
+Line         688/692   99.4%
+Branch       1112/1118 99.5%
+Cover points 130/130   --
 ============ ========= ========
 
 The run ended with the line below and exit status 0.
 
 ::
 
-  COVERAGE line=99.4% branch=99.4% covers=98/98 target=90%
+  COVERAGE line=99.4% branch=99.5% covers=130/130 target=90%
 
 The points not hit are the default arms of case statements in
-``dmsn_command.sv`` (lines 538 and 657), ``dmsn_command_fetch.sv`` (line
-149) and ``dmsn_command_filter.sv`` (line 235), the ``TAIL_CARRIED`` return
-of ``dmsn_flow_context.sv`` (line 72), and five branches of
-``dmsn_command_filter.sv``. Those five are the waits of the filter-write
-sequence for a set, a family change and the spare's clear to be accepted.
-The Bloom array accepts each of them at once outside the sweep after reset,
-and the engine runs only after that sweep, so no test can reach them. They
-are left in the figures rather than excluded. The exclusions removed 15
+``dmsn_command.sv``, ``dmsn_command_fetch.sv`` and ``dmsn_command_filter.sv``,
+the ``TAIL_CARRIED`` return of ``dmsn_flow_context.sv`` (a branch), and five
+branches of ``dmsn_command_filter.sv``. Those five are the waits of the
+filter-write sequence for a set, a family change and the spare's clear to be
+accepted. The Bloom array accepts each of them at once outside the sweep
+after reset, and the engine runs only after that sweep, so no test can reach
+them. They are left in the figures rather than excluded. The exclusions removed 15
 points: 10 in ``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
 ``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``.
 

@@ -183,14 +183,16 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     A clean clone runs ``.ci/run`` in 48 minutes on
-                                                8 cores, against an aim of half an hour. The
-                                                coverage stage takes 26 minutes, because it runs
-                                                every registered test on Verilator, and the 21
-                                                top-level tests take 6,478 s of its 7,345 s of
-                                                test time. On a 2-core machine the run would
-                                                exceed the two hours that continuous integration
-                                                allows
+Continuous integration time                     A clean clone ran ``.ci/run`` in 62 minutes
+                                                on 8 cores, against an aim of half an hour:
+                                                lint and elab about 3 minutes, mutants about 7,
+                                                formal about 3 and coverage 50. Every
+                                                registered test runs once, in the coverage
+                                                stage on Verilator, and the longest test
+                                                (top_reassembly_random_large) runs for 25
+                                                minutes of it. On a 2-core
+                                                machine the run would exceed the two hours
+                                                that continuous integration allows
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then
                                                 scanned without carry across the loss. The

@@ -98,9 +98,8 @@ the hash-collision attack (`top_attack_large`). The layout build runs a key
 rotation of both its classes (`top_rotation_layout`). The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
-A clean clone ran `.ci/run` in 48 minutes on 8 cores while it still ran
-`make test` ahead of the coverage run, against an aim of half an hour (see the
-known issues).
+A clean clone ran `.ci/run` in 62 minutes on 8 cores, against an aim of half an
+hour (see the known issues).
 
 | Target       | What it does                                                           |
 |--------------|------------------------------------------------------------------------|
@@ -146,8 +145,8 @@ latest run on this repository. Targets are those of the requirements.
 | Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 305 / 303 | `make test-top_figures`, `make test-top_figures_large` |
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Engine cycles per ADD; right after a REBUILD; to the class under rebuild | <= 32 | 18 max, 14.5 mean; 16 max; 18 max | `make test-add_cost` |
-| Line and branch coverage | >= 90% | 99.4% / 99.4% | `make coverage` |
-| Cover points of the test plan hit | all | 98 of 98 | `make coverage` |
+| Line and branch coverage | >= 90% | 99.4% / 99.5% | `make coverage` |
+| Cover points of the test plan hit | all | 130 of 130 | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 49 rows: 43 killed, 4 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Reassembly buffer properties (ownership, counts, order, reserve) | proved | 12 safety properties bounded at 22 to 30 cycles from reset, not proved for every depth; 9 covers reached | `make formal` |
