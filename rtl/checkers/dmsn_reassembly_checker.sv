@@ -261,6 +261,52 @@ module dmsn_reassembly_checker
     && status.entries == entries_in_use_q);
 
   // ==========================================================================
+  // Selected counts and room
+  // ==========================================================================
+
+  line_count_t       reserve_step;
+  line_count_t       return_step;
+  logic              sums_valid_q;
+  line_count_t       lines_free_sum_q;
+  line_count_t       lines_reserved_sum_q;
+  line_count_t       lines_in_use_sum_q;
+  descriptor_count_t descriptors_in_use_sum_q;
+
+  // Plain sums of the steps, against which the selected counts are checked
+  assign reserve_step = hold_valid ? LARGEST_LINE_COUNT : '0;
+  assign return_step = (write_valid && write_last) ? LARGEST_LINE_COUNT - line_count_t'(lines_total)
+                                                   : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sums_valid_q <= 1'b0;
+    end else begin
+      sums_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lines_free_sum_q <= lines_free_q - reserve_step + return_step + line_count_t'(line_give);
+    lines_reserved_sum_q <= lines_reserved_q + reserve_step - return_step
+                          - line_count_t'(line_take);
+    lines_in_use_sum_q <= lines_in_use_q + line_count_t'(line_take) - line_count_t'(line_give);
+    descriptors_in_use_sum_q <= descriptors_in_use_q + descriptor_count_t'(hold_valid)
+                              - descriptor_count_t'(descriptor_give);
+  end
+
+  counts_match_sums :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sums_valid_q |-> (lines_free_q == lines_free_sum_q) && (lines_reserved_q == lines_reserved_sum_q)
+    && (lines_in_use_q == lines_in_use_sum_q)
+    && (descriptors_in_use_q == descriptors_in_use_sum_q));
+
+  room_matches_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    room_append == ((lines_free_q >= ADMIT_LINES)
+                    && (descriptors_in_use_q <= ADMIT_DESCRIPTORS_IN_USE))
+    && room_new == (room_append && !(&entry_valid_q)));
+
+  // ==========================================================================
   // Release reader
   // ==========================================================================
 

@@ -590,16 +590,63 @@ module dmsn_reassembly
   // Every hold, join and refuse-join reserves a largest packet of lines. Its
   // lines move from the reservation to use as they open, and the rest of the
   // reservation is returned at the segment's last beat.
+  typedef struct packed {
+    line_count_t       lines_free;
+    line_count_t       lines_reserved;
+    line_count_t       lines_in_use;
+    descriptor_count_t descriptors_in_use;
+    logic              room_append;
+  } counts_t;
+
+  localparam logic ROOM_AT_RESET = (HELD_LINES >= HOLD_ADMIT_LINES)
+                                 && (HELD_DESCRIPTORS >= HOLD_ADMIT_DESCRIPTORS);
+
   line_count_t       lines_free_q;
   line_count_t       lines_reserved_q;
   line_count_t       lines_in_use_q;
   descriptor_count_t descriptors_in_use_q;
   entry_count_t      entries_in_use_q;
-  line_count_t       reserve_step;
-  line_count_t       return_step;
+  logic              room_append_q;
+  entry_count_t      entries_next;
+  counts_t           counts_next          [4];
+  counts_t           counts;
 
-  assign reserve_step = hold_valid ? LARGEST_LINE_COUNT : '0;
-  assign return_step  = write_last ? LARGEST_LINE_COUNT - line_count_t'(lines_total) : '0;
+  // The hold and write strobes settle late in ingress stage 3, so the next
+  // counts and room are summed for each of their four values and the strobes
+  // only select one.
+  for (genvar strobes = 0; strobes < 4; strobes++) begin : g_counts
+    localparam logic HOLD = (strobes >= 2);
+    localparam logic WRITE = (strobes % 2 == 1);
+
+    beat_index_t    beat;
+    segment_lines_t lines;
+    logic           opens;
+    segment_lines_t total;
+    line_count_t    reserve_step;
+    line_count_t    return_step;
+    counts_t        next;
+
+    assign beat = HOLD ? '0 : segment_beat_q;
+    assign lines = HOLD ? '0 : segment_lines_q;
+    assign opens = WRITE && (write.count != '0) && (beat == '0);
+    assign total = lines + segment_lines_t'(opens);
+    assign reserve_step = HOLD ? LARGEST_LINE_COUNT : '0;
+    assign return_step = (WRITE && write.last) ? LARGEST_LINE_COUNT - line_count_t'(total) : '0;
+
+    assign next.lines_free = lines_free_q - reserve_step + return_step + line_count_t'(line_give);
+    assign next.lines_reserved = lines_reserved_q + reserve_step - return_step
+                               - line_count_t'(opens);
+    assign next.lines_in_use = lines_in_use_q + line_count_t'(opens) - line_count_t'(line_give);
+    assign next.descriptors_in_use = descriptors_in_use_q + descriptor_count_t'(HOLD)
+                                   - descriptor_count_t'(descriptor_give);
+    assign next.room_append = (next.lines_free >= ADMIT_LINES)
+                            && (next.descriptors_in_use <= ADMIT_DESCRIPTORS_IN_USE);
+
+    assign counts_next[strobes] = next;
+  end
+
+  assign counts = counts_next[{hold_valid, write_valid}];
+  assign entries_next = entries_in_use_q + entry_count_t'(hold_create) - entry_count_t'(reader_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -608,20 +655,19 @@ module dmsn_reassembly
       lines_in_use_q       <= '0;
       descriptors_in_use_q <= '0;
       entries_in_use_q     <= '0;
+      room_append_q        <= ROOM_AT_RESET;
     end else begin
-      lines_free_q <= lines_free_q - reserve_step + return_step + line_count_t'(line_give);
-      lines_reserved_q <= lines_reserved_q + reserve_step - return_step - line_count_t'(opens_line);
-      lines_in_use_q <= lines_in_use_q + line_count_t'(opens_line) - line_count_t'(line_give);
-      descriptors_in_use_q <= descriptors_in_use_q + descriptor_count_t'(hold_valid)
-                            - descriptor_count_t'(descriptor_give);
-      entries_in_use_q <= entries_in_use_q + entry_count_t'(hold_create)
-                        - entry_count_t'(reader_done);
+      lines_free_q         <= counts.lines_free;
+      lines_reserved_q     <= counts.lines_reserved;
+      lines_in_use_q       <= counts.lines_in_use;
+      descriptors_in_use_q <= counts.descriptors_in_use;
+      entries_in_use_q     <= entries_next;
+      room_append_q        <= counts.room_append;
     end
   end
 
-  assign reassembly_ingress_room_append = (lines_free_q >= ADMIT_LINES)
-                                        && (descriptors_in_use_q <= ADMIT_DESCRIPTORS_IN_USE);
-  assign reassembly_ingress_room_new = reassembly_ingress_room_append && entry_free;
+  assign reassembly_ingress_room_append = room_append_q;
+  assign reassembly_ingress_room_new = room_append_q && entry_free;
 
   assign reassembly_regs_status.lines = lines_in_use_q;
   assign reassembly_regs_status.descriptors = descriptors_in_use_q;
