@@ -28,6 +28,7 @@ package dmsn_pkg;
     int unsigned held_lines;
     int unsigned held_descriptors;
     int unsigned hole_entries;
+    int unsigned output_allowance;
   } build_t;
 
   localparam build_t BUILD_LARGE = '{
@@ -49,7 +50,8 @@ package dmsn_pkg;
       collector_depth : 64,
       held_lines      : 2048,
       held_descriptors: 256,
-      hole_entries    : 64
+      hole_entries    : 64,
+      output_allowance: 2
   };
 
   localparam build_t BUILD_SMALL = '{
@@ -71,7 +73,8 @@ package dmsn_pkg;
       collector_depth : 32,
       held_lines      : 1024,
       held_descriptors: 64,
-      hole_entries    : 16
+      hole_entries    : 16,
+      output_allowance: 1
   };
 
   localparam build_t BUILD_LAYOUT = '{
@@ -93,7 +96,8 @@ package dmsn_pkg;
       collector_depth : 16,
       held_lines      : 64,
       held_descriptors: 8,
-      hole_entries    : 4
+      hole_entries    : 4,
+      output_allowance: 4
   };
 
 `ifdef DMSN_BUILD_SMALL
@@ -189,14 +193,21 @@ package dmsn_pkg;
   localparam int REPORT_ENTRY_BYTES = 4;
   localparam int HEADER_BEATS = (REPORT_HEADER_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
 
-  // One input cycle beyond the header beats is withheld per packet, so the
-  // output runs a little faster than the input and a backlog left by a slow
-  // report drains instead of persisting.
-  localparam int PACKET_WITHHOLD = HEADER_BEATS + 1;
+  // Rate match. A report is charged at its largest size when its packet's
+  // last beat is accepted and settled once its size is known. At least the
+  // header beats are withheld after every last beat, and two when reassembly
+  // is on or the packet is a released segment, because the hold decision and
+  // the release reader need a packet boundary of two cycles.
+  localparam int REPORT_BEATS_MAX = (REPORT_HEADER_BYTES + REPORT_CAP * REPORT_ENTRY_BYTES
+                                     + BEAT_BYTES - 1) / BEAT_BYTES;
+  localparam int REPORT_CHARGE_BITS = $clog2(REPORT_BEATS_MAX + 1);
+  localparam int OUTPUT_ALLOWANCE = BUILD.output_allowance;
+  localparam int PACKET_GAP = HEADER_BEATS;
+  localparam int HOLD_GAP = (HEADER_BEATS > 2) ? HEADER_BEATS : 2;
 
   // Release read from VERSION
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd2;
+  localparam logic [7:0] RELEASE_MINOR = 8'd3;
 
   // AXI
   localparam int AXI_ADDR_BITS = 64;
@@ -220,9 +231,10 @@ package dmsn_pkg;
 
   // Reassembly admission. The input waits at a packet boundary while a
   // segment of a holding flow is undecided, and withholds at least two
-  // cycles after every last beat, so a flush by timeout or CTRL meets at
-  // most one undecided segment, and a refused segment joins alone. A hold
-  // therefore keeps room for itself and for one joiner.
+  // cycles after every last beat while reassembly is active, so a flush by
+  // timeout or CTRL meets at most one undecided segment, and a refused
+  // segment joins alone. A hold therefore keeps room for itself and for one
+  // joiner.
   localparam int LARGEST_LINES = LARGEST_PACKET / LINE_BYTES;
   localparam int RESERVE_LINES = LARGEST_LINES;
   localparam int RESERVE_DESCRIPTORS = 1;

@@ -135,6 +135,8 @@ module dmsn_top
   scan_beat_t     bloom_collector_beat;
   probe_mask_t    bloom_collector_hit;
   logic [1:0]     collector_ingress_credit;
+  logic           collector_ingress_lower;
+  tag_t           collector_ingress_lower_tag;
 
   // Ingress to history and release
   logic           ingress_history_tail_valid;
@@ -174,7 +176,9 @@ module dmsn_top
   logic           release_ingress_tag_free;
   logic           release_ingress_lines_free_valid;
   logic [LINE_BITS:0] release_ingress_lines_free_count;
-  logic           release_ingress_report_beat;
+  logic           release_ingress_settle_valid;
+  tag_t           release_ingress_settle_tag;
+  logic [REPORT_CHARGE_BITS-1:0] release_ingress_settle_beats;
 
   // Hash keys and filter families
   key_banks_t     regs_key;
@@ -285,6 +289,8 @@ module dmsn_top
       .ingress_window_valid               (ingress_window_valid),
       .ingress_window_beat                (ingress_window_beat),
       .collector_ingress_credit           (collector_ingress_credit),
+      .collector_ingress_lower            (collector_ingress_lower),
+      .collector_ingress_lower_tag        (collector_ingress_lower_tag),
       .ingress_history_tail_valid         (ingress_history_tail_valid),
       .ingress_history_tail_line          (ingress_history_tail_line),
       .ingress_history_tail_data          (ingress_history_tail_data),
@@ -318,7 +324,9 @@ module dmsn_top
       .release_ingress_tag_free           (release_ingress_tag_free),
       .release_ingress_lines_free_valid   (release_ingress_lines_free_valid),
       .release_ingress_lines_free_count   (release_ingress_lines_free_count),
-      .release_ingress_report_beat        (release_ingress_report_beat),
+      .release_ingress_settle_valid       (release_ingress_settle_valid),
+      .release_ingress_settle_tag         (release_ingress_settle_tag),
+      .release_ingress_settle_beats       (release_ingress_settle_beats),
       .ingress_counts                     (ingress_counts),
       .ingress_causes                     (ingress_causes)
   );
@@ -400,6 +408,8 @@ module dmsn_top
       .bloom_collector_beat        (bloom_collector_beat),
       .bloom_collector_hit         (bloom_collector_hit),
       .collector_ingress_credit    (collector_ingress_credit),
+      .collector_ingress_lower     (collector_ingress_lower),
+      .collector_ingress_lower_tag (collector_ingress_lower_tag),
       .release_collector_free      (release_collector_free),
       .collector_tracker_valid     (collector_tracker_valid),
       .collector_tracker_candidate (collector_tracker_candidate),
@@ -532,7 +542,9 @@ module dmsn_top
       .release_ingress_tag_free         (release_ingress_tag_free),
       .release_ingress_lines_free_valid (release_ingress_lines_free_valid),
       .release_ingress_lines_free_count (release_ingress_lines_free_count),
-      .release_ingress_report_beat      (release_ingress_report_beat),
+      .release_ingress_settle_valid     (release_ingress_settle_valid),
+      .release_ingress_settle_tag       (release_ingress_settle_tag),
+      .release_ingress_settle_beats     (release_ingress_settle_beats),
       .command_release_current_gen      (command_ingress_generation),
       .release_regs_oldest_gen          (release_regs_oldest_gen),
       .release_counts                   (release_counts)

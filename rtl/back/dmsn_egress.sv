@@ -32,7 +32,9 @@ module dmsn_egress
     output logic               release_ingress_tag_free,
     output logic               release_ingress_lines_free_valid,
     output logic [LINE_BITS:0] release_ingress_lines_free_count,
-    output logic               release_ingress_report_beat,
+    output logic                          release_ingress_settle_valid,
+    output tag_t                          release_ingress_settle_tag,
+    output logic [REPORT_CHARGE_BITS-1:0] release_ingress_settle_beats,
 
     // Generations and counters
     input  gen_t           command_release_current_gen,
@@ -44,6 +46,7 @@ module dmsn_egress
     input  match_count_t                  reorder_egress_report_count,
     input  logic                          reorder_egress_report_overflow,
     input  logic                          reorder_egress_report_scan_error,
+    input  logic                          reorder_egress_report_raised,
     input  tag_t                          reorder_egress_report_tag,
     input  sig_t         [REPORT_CAP-1:0] reorder_egress_report_sig,
     input  pos_t         [REPORT_CAP-1:0] reorder_egress_report_end,
@@ -76,7 +79,6 @@ module dmsn_egress
   localparam logic [BEAT_INDEX_BITS-1:0] LAST_BEAT_INDEX = BEAT_INDEX_BITS'(BEATS_PER_LINE - 1);
   localparam logic [WORD_COUNT_BITS-1:0] HEADER_WORD_COUNT = WORD_COUNT_BITS'(HEADER_WORDS);
   localparam logic [WORD_COUNT_BITS-1:0] WORD_MASK = WORD_COUNT_BITS'(WORDS_PER_BEAT - 1);
-  localparam logic [REPORT_BEAT_BITS-1:0] HEADER_BEAT_INDEX = REPORT_BEAT_BITS'(HEADER_BEATS);
   localparam match_count_t ONE_MATCH = MATCH_COUNT_BITS'(1'b1);
 
   typedef struct packed {
@@ -84,7 +86,6 @@ module dmsn_egress
     logic [BEAT_BYTES-1:0]      keep;
     logic                       last;
     tuser_out_t                 user;
-    logic                       extra;
     logic [BEAT_COUNT_BITS-1:0] bytes;
   } out_beat_t;
 
@@ -403,7 +404,6 @@ module dmsn_egress
     report_beat.beat.user.report = 1'b1;
     report_beat.beat.user.fields = report_user_q;
     report_beat.beat.user.fields.eos = 1'b0;
-    report_beat.beat.extra = (report_index_q >= HEADER_BEAT_INDEX);
   end
 
   // ==========================================================================
@@ -545,11 +545,26 @@ module dmsn_egress
     if (!rst_n) begin
       release_ingress_tag_free         <= 1'b0;
       release_ingress_lines_free_valid <= 1'b0;
-      release_ingress_report_beat      <= 1'b0;
     end else begin
       release_ingress_tag_free         <= tag_free;
       release_ingress_lines_free_valid <= tag_free;
-      release_ingress_report_beat      <= out_pop && out_beat.extra;
+    end
+  end
+
+  // Ingress charged the largest report, or the header alone when the packet
+  // raised no candidate, and is told the real size of the others
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_ingress_settle_valid <= 1'b0;
+    end else begin
+      release_ingress_settle_valid <= report_setup && reorder_egress_report_raised;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_setup) begin
+      release_ingress_settle_tag   <= reorder_egress_report_tag;
+      release_ingress_settle_beats <= REPORT_CHARGE_BITS'(report_words_less_one >> WORD_SHIFT) + 1'b1;
     end
   end
 

@@ -40,10 +40,12 @@ module dmsn_release
     input  beat_data_t                          history_release_read_data,
 
     // Release and rate match
-    output logic               release_ingress_tag_free,
-    output logic               release_ingress_lines_free_valid,
-    output logic [LINE_BITS:0] release_ingress_lines_free_count,
-    output logic               release_ingress_report_beat,
+    output logic                          release_ingress_tag_free,
+    output logic                          release_ingress_lines_free_valid,
+    output logic [           LINE_BITS:0] release_ingress_lines_free_count,
+    output logic                          release_ingress_settle_valid,
+    output tag_t                          release_ingress_settle_tag,
+    output logic [REPORT_CHARGE_BITS-1:0] release_ingress_settle_beats,
 
     // Generations and counters
     input  gen_t           command_release_current_gen,
@@ -55,6 +57,7 @@ module dmsn_release
   match_count_t                  reorder_egress_report_count;
   logic                          reorder_egress_report_overflow;
   logic                          reorder_egress_report_scan_error;
+  logic                          reorder_egress_report_raised;
   tag_t                          reorder_egress_report_tag;
   sig_t         [REPORT_CAP-1:0] reorder_egress_report_sig;
   pos_t         [REPORT_CAP-1:0] reorder_egress_report_end;
@@ -80,6 +83,7 @@ module dmsn_release
       .reorder_egress_report_count     (reorder_egress_report_count),
       .reorder_egress_report_overflow  (reorder_egress_report_overflow),
       .reorder_egress_report_scan_error(reorder_egress_report_scan_error),
+      .reorder_egress_report_raised    (reorder_egress_report_raised),
       .reorder_egress_report_tag       (reorder_egress_report_tag),
       .reorder_egress_report_sig       (reorder_egress_report_sig),
       .reorder_egress_report_end       (reorder_egress_report_end),
@@ -110,7 +114,9 @@ module dmsn_release
       .release_ingress_tag_free        (release_ingress_tag_free),
       .release_ingress_lines_free_valid(release_ingress_lines_free_valid),
       .release_ingress_lines_free_count(release_ingress_lines_free_count),
-      .release_ingress_report_beat     (release_ingress_report_beat),
+      .release_ingress_settle_valid    (release_ingress_settle_valid),
+      .release_ingress_settle_tag      (release_ingress_settle_tag),
+      .release_ingress_settle_beats    (release_ingress_settle_beats),
       .command_release_current_gen     (command_release_current_gen),
       .release_regs_oldest_gen         (release_regs_oldest_gen),
       .release_counts                  (release_counts),
@@ -118,6 +124,7 @@ module dmsn_release
       .reorder_egress_report_count     (reorder_egress_report_count),
       .reorder_egress_report_overflow  (reorder_egress_report_overflow),
       .reorder_egress_report_scan_error(reorder_egress_report_scan_error),
+      .reorder_egress_report_raised    (reorder_egress_report_raised),
       .reorder_egress_report_tag       (reorder_egress_report_tag),
       .reorder_egress_report_sig       (reorder_egress_report_sig),
       .reorder_egress_report_end       (reorder_egress_report_end),

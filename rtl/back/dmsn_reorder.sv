@@ -28,6 +28,7 @@ module dmsn_reorder
     output logic [MATCH_COUNT_BITS-1:0] reorder_egress_report_count,
     output logic                        reorder_egress_report_overflow,
     output logic                        reorder_egress_report_scan_error,
+    output logic                        reorder_egress_report_raised,
     output tag_t                        reorder_egress_report_tag,
     output sig_t [      REPORT_CAP-1:0] reorder_egress_report_sig,
     output pos_t [      REPORT_CAP-1:0] reorder_egress_report_end,
@@ -45,6 +46,7 @@ module dmsn_reorder
 
   typedef struct packed {
     logic         last;
+    logic         raised;
     tag_t         tag;
     pos_t         end_pos;
     logic         scan_error;
@@ -66,6 +68,7 @@ module dmsn_reorder
     pos_t       end_pos;
     logic       more;
     logic       scan_error;
+    logic       raised;
     logic       free;
     entry_t     entry;
     logic       close;
@@ -93,6 +96,7 @@ module dmsn_reorder
   // A bare mark only closes its packet's report
   assign write_data = '{
           last: tracker_release_write.last,
+          raised: !tracker_release_write.mark,
           tag: tracker_release_write.tag,
           end_pos: tracker_release_write.end_pos,
           scan_error: tracker_release_write.scan_error,
@@ -234,6 +238,7 @@ module dmsn_reorder
           end_pos: head.data.end_pos,
           more: pair_last && (head.data.match_count > KEPT_LIMIT),
           scan_error: head.data.scan_error,
+          raised: head.data.raised,
           free: pair_last && (head.data.match_count > WRITTEN_MATCHES),
           entry: head.data.entry,
           close: pair_last && head.data.last,
@@ -322,6 +327,7 @@ module dmsn_reorder
   logic [    REPORT_SLOTS-1:0][MATCH_COUNT_BITS-1:0] report_count_q;
   logic [    REPORT_SLOTS-1:0]                       report_overflow_q;
   logic [    REPORT_SLOTS-1:0]                       report_error_q;
+  logic [    REPORT_SLOTS-1:0]                       report_raised_q;
   tag_t [    REPORT_SLOTS-1:0]                       report_tag_q;
   sig_t [    REPORT_SLOTS-1:0][      REPORT_CAP-1:0] report_sig_q;
   pos_t [    REPORT_SLOTS-1:0][      REPORT_CAP-1:0] report_end_q;
@@ -369,6 +375,7 @@ module dmsn_reorder
       report_count_q    <= '0;
       report_overflow_q <= '0;
       report_error_q    <= '0;
+      report_raised_q   <= '0;
     end else begin
       if (update_valid) begin
         report_count_q[update_report_q] <= (update_sum > REPORT_FULL) ?
@@ -379,11 +386,15 @@ module dmsn_reorder
         if (update_op.scan_error) begin
           report_error_q[update_report_q] <= 1'b1;
         end
+        if (update_op.raised) begin
+          report_raised_q[update_report_q] <= 1'b1;
+        end
       end
       if (egress_reorder_report_done) begin
         report_count_q[egress_report_q]    <= '0;
         report_overflow_q[egress_report_q] <= 1'b0;
         report_error_q[egress_report_q]    <= 1'b0;
+        report_raised_q[egress_report_q]   <= 1'b0;
       end
     end
   end
@@ -421,6 +432,7 @@ module dmsn_reorder
   assign reorder_egress_report_count = report_count_q[egress_report_q];
   assign reorder_egress_report_overflow = report_overflow_q[egress_report_q];
   assign reorder_egress_report_scan_error = report_error_q[egress_report_q];
+  assign reorder_egress_report_raised = report_raised_q[egress_report_q];
   assign reorder_egress_report_tag = report_tag_q[egress_report_q];
   assign reorder_egress_report_sig = report_sig_q[egress_report_q];
   assign reorder_egress_report_end = report_end_q[egress_report_q];

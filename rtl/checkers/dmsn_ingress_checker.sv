@@ -23,7 +23,11 @@ module dmsn_ingress_checker
     input logic           [                  LINE_BITS:0] free_lines_q,
     input logic           [$clog2(COLLECTOR_DEPTH+1)-1:0] credits_q,
     input logic           [                   TAG_BITS:0] free_tags_q,
-    input logic           [                          7:0] debt_q,
+    input logic           [$clog2(OUTPUT_ALLOWANCE+2*REPORT_BEATS_MAX+1)-1:0] debt_q,
+    input logic           [$clog2(HOLD_GAP+1)-1:0] gap_q,
+    input logic                                           in_last,
+    input logic                                           collector_ingress_lower,
+    input logic                                           release_ingress_settle_valid,
     input tag_t                                           next_tag_q,
     input line_t                                          next_line_q,
     input logic                                           ingress_window_valid,
@@ -99,6 +103,10 @@ module dmsn_ingress_checker
     input logic                         context_zero_unchanged
 );
 
+  localparam int DEBT_BITS = $clog2(OUTPUT_ALLOWANCE + 2 * REPORT_BEATS_MAX + 1);
+  localparam logic [DEBT_BITS-1:0] ALLOWANCE = DEBT_BITS'(OUTPUT_ALLOWANCE);
+  localparam logic [DEBT_BITS-1:0] DEBT_LIMIT = DEBT_BITS'(OUTPUT_ALLOWANCE + REPORT_BEATS_MAX);
+
   localparam int PIPELINE_LATENCY = 4;
 
   typedef logic [LINE_BITS:0] line_count_t;
@@ -170,8 +178,21 @@ module dmsn_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && !in_packet_q |-> (free_tags_q != '0));
 
-  no_accept_in_debt :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> (debt_q == '0));
+  no_accept_over_allowance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> (debt_q <= ALLOWANCE) && (gap_q == '0));
+
+  debt_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    debt_q <= DEBT_LIMIT);
+
+  packet_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && in_last |=> !accept [* PACKET_GAP]);
+
+  hold_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && in_last && regs_ingress_reassembly_enable |=> !accept [* HOLD_GAP]);
 
   // ==========================================================================
   // Reservations: every reserve at acceptance ends exactly once at stage 3
@@ -451,7 +472,8 @@ module dmsn_ingress_checker
 
   logic base_ready;
 
-  assign base_ready = ready_q && init_done && (credits_q != '0) && (debt_q == '0)
+  assign base_ready = ready_q && init_done && (credits_q != '0)
+                    && (debt_q <= ALLOWANCE) && (gap_q == '0)
                     && regs_ingress_scan_enable && (free_lines_q >= FIRST_BEAT_LINES)
                     && (free_tags_q != '0);
 
@@ -556,7 +578,22 @@ module dmsn_ingress_checker
     init_done && s_axis_tvalid && !in_packet_q && (free_lines_q < line_count_t'(2)));
 
   rate_match_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && (debt_q != '0));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && !in_packet_q && (debt_q > ALLOWANCE));
+
+  rate_match_within_allowance :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept && in_last && (debt_q == ALLOWANCE));
+
+  rate_match_lowered :
+  cover property (@(posedge clk) disable iff (!rst_n) collector_ingress_lower);
+
+  rate_match_settled :
+  cover property (@(posedge clk) disable iff (!rst_n) release_ingress_settle_valid);
+
+  rate_match_settle_meets_lower :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    collector_ingress_lower && release_ingress_settle_valid);
 
   // Decision rows
   logic holding;
@@ -644,7 +681,11 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .free_lines_q(free_lines_q),
     .credits_q(credits_q),
     .free_tags_q(free_tags_q),
-    .debt_q(debt_q),
+    .debt_q(u_rate_match.debt_q),
+    .gap_q(gap_q),
+    .in_last(in_last),
+    .collector_ingress_lower(collector_ingress_lower),
+    .release_ingress_settle_valid(release_ingress_settle_valid),
     .next_tag_q(next_tag_q),
     .next_line_q(next_line_q),
     .ingress_window_valid(ingress_window_valid),

@@ -12,6 +12,8 @@ module dmsn_collector
     input  scan_beat_t           bloom_collector_beat,
     input  probe_mask_t          bloom_collector_hit,
     output logic           [1:0] collector_ingress_credit,
+    output logic                 collector_ingress_lower,
+    output tag_t                 collector_ingress_lower_tag,
     input  logic                 release_collector_free,
     output logic                 collector_tracker_valid,
     output candidate_t           collector_tracker_candidate,
@@ -237,6 +239,32 @@ module dmsn_collector
       collector_ingress_credit <= '0;
     end else begin
       collector_ingress_credit <= {1'b0, beat_drop} + {1'b0, beat_done};
+    end
+  end
+
+  // Packets that raise no candidate
+  logic packet_raised_q;
+  logic packet_end;
+
+  assign packet_end = emit && head_entry.last && !hit_more;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_raised_q <= 1'b0;
+      collector_ingress_lower <= 1'b0;
+    end else begin
+      if (packet_end) begin
+        packet_raised_q <= 1'b0;
+      end else if (emit_candidate) begin
+        packet_raised_q <= 1'b1;
+      end
+      collector_ingress_lower <= packet_end && !hit_found && !packet_raised_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (packet_end) begin
+      collector_ingress_lower_tag <= head_entry.tag;
     end
   end
 

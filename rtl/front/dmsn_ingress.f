@@ -1,2 +1,3 @@
 dmsn_flow_context.sv
+dmsn_rate_match.sv
 dmsn_ingress.sv

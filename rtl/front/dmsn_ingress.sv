@@ -31,6 +31,8 @@ module dmsn_ingress
     output logic                ingress_window_valid,
     output ingress_beat_t       ingress_window_beat,
     input  logic          [1:0] collector_ingress_credit,
+    input  logic                collector_ingress_lower,
+    input  tag_t                collector_ingress_lower_tag,
 
     // History buffer
     output logic           ingress_history_tail_valid,
@@ -70,7 +72,9 @@ module dmsn_ingress
     input logic               release_ingress_tag_free,
     input logic               release_ingress_lines_free_valid,
     input logic [LINE_BITS:0] release_ingress_lines_free_count,
-    input logic               release_ingress_report_beat,
+    input logic                          release_ingress_settle_valid,
+    input tag_t                          release_ingress_settle_tag,
+    input logic [REPORT_CHARGE_BITS-1:0] release_ingress_settle_beats,
 
     // Counters and interrupt causes
     output counter_steps_t ingress_counts,
@@ -83,7 +87,7 @@ module dmsn_ingress
   localparam int LINE_COUNT_BITS = LINE_BITS + 1;
   localparam int CREDIT_BITS = $clog2(COLLECTOR_DEPTH + 1);
   localparam int TAG_COUNT_BITS = TAG_BITS + 1;
-  localparam int DEBT_BITS = 8;
+  localparam int GAP_BITS = $clog2(HOLD_GAP + 1);
   localparam int USER_FIELD_BITS = TUSER_IN_BITS - 1;
 
   typedef logic [BEAT_COUNT_BITS-1:0] count_t;
@@ -94,6 +98,8 @@ module dmsn_ingress
   localparam beats_t LAST_FULL_BEAT = beats_t'(FULL_BEATS);
   localparam line_count_t FIRST_BEAT_LINES = line_count_t'(2);
   localparam flow_field_t FLOW_LIMIT = flow_field_t'(FLOWS);
+  localparam logic [GAP_BITS-1:0] PACKET_GAP_COUNT = GAP_BITS'(unsigned'(PACKET_GAP));
+  localparam logic [GAP_BITS-1:0] HOLD_GAP_COUNT = GAP_BITS'(unsigned'(HOLD_GAP));
 
   if (FULL_BEATS * BEAT_BYTES != LARGEST_PACKET) begin : g_cut_check
     $error("the largest packet must be a whole number of beats");
@@ -134,7 +140,11 @@ module dmsn_ingress
   logic        [LINE_COUNT_BITS-1:0] free_lines_q;
   logic        [    CREDIT_BITS-1:0] credits_q;
   logic        [ TAG_COUNT_BITS-1:0] free_tags_q;
-  logic        [      DEBT_BITS-1:0] debt_q;
+  logic        [       GAP_BITS-1:0] gap_q;
+  logic                              within_allowance;
+  logic                              hold_spacing;
+  logic        [                3:0] enable_history_q;
+  logic                              rate_ready;
   logic                              context_init_done;
 
   logic                              release_pending;
@@ -178,7 +188,13 @@ module dmsn_ingress
   assign first_ready = regs_ingress_scan_enable && (free_lines_q >= FIRST_BEAT_LINES)
                      && (free_tags_q != '0);
   assign lines_ready = in_packet_q ? (!may_open_line || (free_lines_q != '0)) : first_ready;
-  assign base_ready = ready_q && init_done && (credits_q != '0) && (debt_q == '0) && lines_ready;
+  // The hold pipeline needs the longer spacing from the moment reassembly is
+  // on until its last flush is pending, which is at most four cycles after
+  // it is turned off
+  assign hold_spacing = regs_ingress_reassembly_enable || (enable_history_q != '0)
+                      || release_pending || from_release;
+  assign rate_ready = within_allowance && (gap_q == '0);
+  assign base_ready = ready_q && init_done && (credits_q != '0) && rate_ready && lines_ready;
   assign s_axis_tready = base_ready
                        && (in_packet_q ? !packet_released_q
                                        : !release_pending && !reassembly_ingress_release_valid
@@ -215,8 +231,10 @@ module dmsn_ingress
       free_lines_q      <= LINE_COUNT_BITS'(HISTORY_LINES);
       credits_q         <= CREDIT_BITS'(COLLECTOR_DEPTH);
       free_tags_q       <= TAG_COUNT_BITS'(TAGS);
-      debt_q            <= '0;
+      gap_q             <= '0;
+      enable_history_q  <= '0;
     end else begin
+      enable_history_q <= {enable_history_q[2:0], regs_ingress_reassembly_enable};
       ready_q <= context_init_done;
 
       if (accept) begin
@@ -246,11 +264,11 @@ module dmsn_ingress
                      + TAG_COUNT_BITS'(refund_tag) - TAG_COUNT_BITS'(accept_first);
       end
 
-      // Rate match: one withheld cycle per report beat
-      if ((debt_q != '0) || (accept && in_last) || release_ingress_report_beat) begin
-        debt_q <= debt_q - DEBT_BITS'(debt_q != '0)
-                + ((accept && in_last) ? DEBT_BITS'(PACKET_WITHHOLD) : '0)
-                + DEBT_BITS'(release_ingress_report_beat);
+      // Rate match
+      if (accept && in_last) begin
+        gap_q <= hold_spacing ? HOLD_GAP_COUNT : PACKET_GAP_COUNT;
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
       end
     end
   end
@@ -571,6 +589,22 @@ module dmsn_ingress
   assign refund = divert_s3;
   assign refund_lines = beat_s3.lines_used;
   assign refund_tag = divert_s3 && beat_s3.first;
+
+  // Report charges
+  dmsn_rate_match u_rate_match (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .accept                      (accept),
+      .accept_last                 (in_last),
+      .last_s3_valid               (valid_s3 && beat_s3.last),
+      .last_s3_divert              (divert_s3),
+      .collector_ingress_lower     (collector_ingress_lower),
+      .collector_ingress_lower_tag (collector_ingress_lower_tag),
+      .release_ingress_settle_valid(release_ingress_settle_valid),
+      .release_ingress_settle_tag  (release_ingress_settle_tag),
+      .release_ingress_settle_beats(release_ingress_settle_beats),
+      .within_allowance            (within_allowance)
+  );
   assign tag_s3 = beat_s3.first ? next_tag_q : packet_tag_q;
 
   always_comb begin
