@@ -7,11 +7,10 @@ module dmsn_release_formal
 #(
     parameter int RETIRE_BOUND = 4096,
     parameter int REPORT_BOUND = 4096,
-    parameter int SLOT_DATA_BITS = 1 + TAG_BITS + POS_BITS + 1 + MATCH_COUNT_BITS + 2 * SIG_BITS
+    parameter int SLOT_DATA_BITS = 2 + TAG_BITS + POS_BITS + 1 + MATCH_COUNT_BITS + 2 * SIG_BITS
                                  + TRACKER_BITS,
     parameter int PREFETCH_BITS = REORDER_BITS + SLOT_DATA_BITS,
-    parameter int OUT_BEAT_BITS = BEAT_BITS + BEAT_BYTES + 1 + TUSER_OUT_BITS + 1
-                                + BEAT_COUNT_BITS,
+    parameter int OUT_BEAT_BITS = BEAT_BITS + BEAT_BYTES + 1 + TUSER_OUT_BITS + BEAT_COUNT_BITS,
     parameter bit CHECK_SLOT_RAM = 1'b0
 ) (
     input logic                 clk,
@@ -102,6 +101,7 @@ module dmsn_release_formal
   // Copies of the reorder buffer's slot and prefetch layouts
   typedef struct packed {
     logic         last;
+    logic         raised;
     tag_t         tag;
     pos_t         end_pos;
     logic         scan_error;
@@ -121,7 +121,6 @@ module dmsn_release_formal
     logic [BEAT_BYTES-1:0]      keep;
     logic                       last;
     tuser_out_t                 user;
-    logic                       extra;
     logic [BEAT_COUNT_BITS-1:0] bytes;
   } beat_copy_t;
 

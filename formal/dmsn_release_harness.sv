@@ -55,7 +55,9 @@ module dmsn_release_harness
   logic                                 release_ingress_tag_free;
   logic                                 release_ingress_lines_free_valid;
   logic           [        LINE_BITS:0] release_ingress_lines_free_count;
-  logic                                 release_ingress_report_beat;
+  logic                                 release_ingress_settle_valid;
+  tag_t                                 release_ingress_settle_tag;
+  logic [REPORT_CHARGE_BITS-1:0]        release_ingress_settle_beats;
   gen_t                                 release_regs_oldest_gen;
   counter_steps_t                       release_counts;
   logic           [      BEAT_BITS-1:0] m_axis_tdata;
@@ -94,7 +96,9 @@ module dmsn_release_harness
       .release_ingress_tag_free        (release_ingress_tag_free),
       .release_ingress_lines_free_valid(release_ingress_lines_free_valid),
       .release_ingress_lines_free_count(release_ingress_lines_free_count),
-      .release_ingress_report_beat     (release_ingress_report_beat),
+      .release_ingress_settle_valid    (release_ingress_settle_valid),
+      .release_ingress_settle_tag      (release_ingress_settle_tag),
+      .release_ingress_settle_beats    (release_ingress_settle_beats),
       .command_release_current_gen     ('0),
       .release_regs_oldest_gen         (release_regs_oldest_gen),
       .release_counts                  (release_counts)
