@@ -48,6 +48,8 @@ module dmsn_tracker_entries
   localparam int STORE_BITS = $clog2(STORE_DEPTH);
   localparam int BANKS = 4;
   localparam int IMMEDIATE_DEPTH = 8;
+  localparam logic [$clog2(IMMEDIATE_DEPTH+1)-1:0] IMMEDIATE_DEEP = 4;
+  localparam logic [2:0] IMMEDIATE_PATIENCE = 3'd4;
   localparam int AVAILABLE_BITS = TRACKER_BITS + 2;
 
   localparam match_count_t CAP = match_count_t'(REPORT_CAP);
@@ -383,6 +385,8 @@ module dmsn_tracker_entries
   // ==========================================================================
 
   logic                                           immediate_room;
+  logic                                           immediate_turn;
+  logic           [                          2:0] immediate_wait_q;
   logic                                           immediate_nonempty;
   reorder_write_t                                 immediate_head;
   logic                                           immediate_pop;
@@ -415,6 +419,17 @@ module dmsn_tracker_entries
   );
 
   assign immediate_count = immediate_fill;
+  assign immediate_turn = (immediate_fill >= IMMEDIATE_DEEP) || (immediate_wait_q == IMMEDIATE_PATIENCE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      immediate_wait_q <= '0;
+    end else if (immediate_pop || !immediate_nonempty) begin
+      immediate_wait_q <= '0;
+    end else if (immediate_wait_q != IMMEDIATE_PATIENCE) begin
+      immediate_wait_q <= immediate_wait_q + 1'b1;
+    end
+  end
 
   // Round-robin pick of a finished entry
   always_comb begin
@@ -423,8 +438,11 @@ module dmsn_tracker_entries
     end
   end
 
+  // A finished entry goes ahead of the immediate writes, which belong to
+  // younger candidates as a rule, so the oldest reorder slots are written
+  // first. The two alternate once the queue is deep or its head has waited.
   assign pick       = (done_vector != '0) && !release_tracker_drain_valid
-                    && (!immediate_nonempty || prefer_entry_q);
+                    && (!immediate_nonempty || prefer_entry_q || !immediate_turn);
   assign pick_entry = (done_upper != '0) ? first_entry(done_upper) : first_entry(done_vector);
   assign pick_count = overflow_q[pick_entry] ? SATURATED
                     : lane_count_q[0][pick_entry] + lane_count_q[1][pick_entry];
