@@ -73,6 +73,9 @@ class Bench:
         self.open_packets = collections.deque()
         self.packets = 0
         self.marks = 0
+        self.raised = False
+        self.lowers = collections.deque()
+        self.lowered = 0
 
     def idle_inputs(self):
         self.dut.bloom_collector_valid.value = 0
@@ -92,6 +95,7 @@ class Bench:
         self.received += 1
         if not item["mark"]:
             self.candidates += 1
+            self.raised = True
 
         # Packet ends: one last item each, a bare mark only after a last beat without hits
         assert self.open_packets, f"cycle {cycle}: item {item} after every packet ended"
@@ -104,6 +108,22 @@ class Bench:
             self.marks += item["mark"]
             assert item["mark"] == int(not last_hits), (
                 f"cycle {cycle}: packet {tag} ends with {item}, last beat hits {last_hits}")
+
+            # A packet of no candidate is lowered by the time its mark is taken
+            if not self.raised:
+                assert self.lowers, f"cycle {cycle}: packet {tag} raised nothing and was not lowered"
+                lowered = self.lowers.popleft()
+                assert lowered == tag, f"cycle {cycle}: lowered tag {lowered}, expected {tag}"
+                self.lowered += 1
+            else:
+                # A later packet may already be lowered while this one's items wait
+                assert not self.lowers or self.lowers[0] != tag, \
+                    f"cycle {cycle}: packet {tag} lowered after raising candidates"
+            self.raised = False
+
+    def sample_lower(self):
+        if int(self.dut.collector_ingress_lower.value):
+            self.lowers.append(int(self.dut.collector_ingress_lower_tag.value))
 
     async def run(self, beats, ready_chance, input_chance, free_plan, limit):
         dut = self.dut
@@ -141,6 +161,7 @@ class Bench:
             assert self.credits <= build.depth, f"cycle {cycle}: credit returned twice"
             self.counted += int(dut.collector_counts.value) >> (
                 COUNT_CANDIDATES * COUNT_STEP_BITS) & step_mask
+            self.sample_lower()
             valid = int(dut.collector_tracker_valid.value)
             if valid and ready:
                 self.check_item(int(dut.collector_tracker_candidate.value), cycle)
@@ -163,12 +184,14 @@ class Bench:
             await ReadOnly()
             self.counted += int(dut.collector_counts.value) >> (
                 COUNT_CANDIDATES * COUNT_STEP_BITS) & step_mask
+            self.sample_lower()
             assert not int(dut.collector_tracker_valid.value), "item beyond the expected list"
             await RisingEdge(dut.clk)
         assert self.counted == self.candidates, (
             f"CANDIDATES counted {self.counted}, sent {self.candidates}")
         assert not self.open_packets, f"{len(self.open_packets)} packets never ended"
         assert self.received == self.candidates + self.marks
+        assert not self.lowers, f"tags {list(self.lowers)} lowered beyond the packets sent"
         return cycle
 
 
@@ -202,7 +225,10 @@ async def random_traffic(dut):
     beats = make_packets(build, bench.random, 300,
                          ["none", "one", "sparse", "dense", "full"], [30, 20, 30, 15, 5])
     await bench.run(beats, 0.7, 0.8, prompt_frees(bench.random, 0.9), 150000)
-    dut._log.info(f"{bench.candidates} candidates in {len(beats)} beats")
+    dut._log.info(f"{bench.candidates} candidates in {len(beats)} beats, "
+                  f"{bench.lowered} of {bench.packets} packets lowered")
+    # Some packets end on a bare mark after raising candidates, and are not lowered
+    assert 0 < bench.lowered < bench.marks, (bench.lowered, bench.marks)
 
 
 @cocotb.test()
@@ -234,6 +260,7 @@ async def empty_beats(dut):
     build = bench.build
     beats = make_packets(build, bench.random, 200, ["none", "one"], [19, 1])
     await bench.run(beats, 0.8, 1.0, prompt_frees(bench.random, 1.0), 50000)
+    assert bench.lowered > 100, f"{bench.lowered} packets lowered"
 
 
 @cocotb.test()
@@ -266,6 +293,7 @@ async def last_beat_hits(dut):
     await bench.run(beats, 0.8, 0.9, prompt_frees(bench.random, 0.9), 50000)
     assert bench.packets == 150 and bench.marks == 0
     assert bench.received == bench.candidates
+    assert bench.lowered == 0
 
 
 @cocotb.test()

@@ -3,7 +3,9 @@
 ../../../rtl/common/dmsn_ram_1r1w.sv
 ../../../rtl/common/dmsn_fifo.sv
 ../../../rtl/front/dmsn_flow_context.sv
+../../../rtl/front/dmsn_rate_match.sv
 ../../../rtl/front/dmsn_ingress.sv
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv
+../../../rtl/checkers/dmsn_rate_match_checker.sv
 ../../../rtl/checkers/dmsn_ingress_checker.sv

@@ -9,8 +9,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from dmsn_tb import rng, start_clock
 from ingress_model import (CAUSE_PROTOCOL_FAULT, COUNT_STEP_BITS, COUNTERS, FULL_SEQ, HOLE_HOLD,
-                           HOLE_REFUSE_JOIN, LINE_BYTES, Accepted, Beat, IngressModel, Settings,
-                           build_of, pack, to_bytes, unpack)
+                           HOLE_REFUSE_JOIN, LINE_BYTES, REPORT_CAP, Accepted, Beat, ChargeModel,
+                           IngressModel, Settings, build_of, pack, to_bytes, unpack)
 
 
 class BufferStub:
@@ -163,14 +163,16 @@ class IngressEnv:
     """Drives the ingress ports cycle by cycle and checks them against the model."""
 
     def __init__(self, dut, seed=0, valid_rate=0.8, credit_rate=0.8, release_delay=(4, 40),
-                 report_beat_rate=0.02):
+                 lower_rate=0.5, event_delay=(1, 40)):
         self.dut = dut
         self.build = build_of(dut)
         self.random = rng(seed)
         self.valid_rate = valid_rate
         self.credit_rate = credit_rate
         self.release_delay = release_delay
-        self.report_beat_rate = report_beat_rate
+        self.lower_rate = lower_rate
+        self.event_delay = event_delay
+        self.event_period = 1
 
         # Knobs a test may change between cycles
         self.scan_enable = 1
@@ -198,7 +200,6 @@ class IngressEnv:
         self.tb_credits = self.build.collector_depth
         self.tb_free_lines = self.build.history_lines
         self.tb_free_tags = self.build.tags
-        self.tb_debt = 0
         self.tb_wait = False
         self.last_pipe = collections.deque([False] * 4)
         self.tb_in_packet = False
@@ -206,6 +207,20 @@ class IngressEnv:
         self.tb_cut = False
         self.tb_map = 0
         self.tb_released = False
+
+        # Report charges, packet gap and the lowerings and settlements owed
+        self.charges = ChargeModel(self.build)
+        self.tb_gap = 0
+        self.gaps = collections.Counter()
+        self.enable_history = collections.deque([False] * 4)
+        self.lasts_in_flight = collections.deque([False] * 3)
+        self.scanned_packets = 0
+        self.charged_tags = collections.deque()
+        self.lowers = collections.deque()
+        self.settles = collections.deque()
+        self.event_due = {"lower": 0, "settle": 0}
+        self.events_scheduled = 0
+        self.events_driven = 0
 
         # Observed outputs
         self.window = []
@@ -230,7 +245,9 @@ class IngressEnv:
                      "command_ingress_generation", "command_ingress_map",
                      "collector_ingress_credit", "release_ingress_tag_free",
                      "release_ingress_lines_free_valid", "release_ingress_lines_free_count",
-                     "release_ingress_report_beat", "regs_ingress_reassembly_enable",
+                     "release_ingress_settle_valid", "release_ingress_settle_tag",
+                     "release_ingress_settle_beats", "collector_ingress_lower",
+                     "collector_ingress_lower_tag", "regs_ingress_reassembly_enable",
                      "reassembly_ingress_holding_s2", "reassembly_ingress_found",
                      "reassembly_ingress_entry",
                      "reassembly_ingress_hole", "reassembly_ingress_room_new",
@@ -286,7 +303,7 @@ class IngressEnv:
         """Wait until every packet has ended and been released."""
         await self.wait_idle()
         while (self.releases or len(self.ends) < len(self.model.ends) or self.extra_free
-               or self.stub.pending):
+               or self.stub.pending or self.lowers or self.settles):
             await RisingEdge(self.dut.clk)
         for _ in range(10):
             await RisingEdge(self.dut.clk)
@@ -316,7 +333,8 @@ class IngressEnv:
             dut.regs_ingress_first_match.value = self.first_match
             dut.command_ingress_generation.value = self.generation
             dut.command_ingress_map.value = self.filter_map
-            dut.regs_ingress_reassembly_enable.value = int(self.settings.enable)
+            enable = bool(self.settings.enable)
+            dut.regs_ingress_reassembly_enable.value = int(enable)
             dut.regs_ingress_hold_window.value = self.settings.hold_window
             pending = self.stub.pending
             offered = self.stub.drive(dut)
@@ -347,8 +365,7 @@ class IngressEnv:
             dut.release_ingress_tag_free.value = tag_free
             dut.release_ingress_lines_free_valid.value = lines_valid
             dut.release_ingress_lines_free_count.value = lines_free
-            report_beat = int(random.random() < self.report_beat_rate)
-            dut.release_ingress_report_beat.value = report_beat
+            lower, settle = self.drive_events()
 
             await ReadOnly()
             ready = int(dut.s_axis_tready.value)
@@ -383,9 +400,8 @@ class IngressEnv:
             self.tb_credits += credit - int(bool(accept or released))
             self.tb_free_tags += tag_free
             self.tb_free_lines += lines_free if lines_valid else 0
-            self.tb_debt = max(0, self.tb_debt - 1) + report_beat
-            if (accept and beat.last) or (released and offered[1].last):
-                self.tb_debt += build.header_beats + 1
+            self.update_charges(accept, released, beat, offered, diverted, lower, settle)
+            self.update_gap(accept, released, beat, offered, enable, pending)
 
             # Decision wait: from a holding flow's stage 2 to its last beat's stage 4
             last_at_s4 = self.last_pipe.popleft()
@@ -394,6 +410,74 @@ class IngressEnv:
                 self.tb_wait = True
             elif last_at_s4:
                 self.tb_wait = False
+
+    # ------------------------------------------------------------ rate match
+
+    def drive_events(self):
+        """Lowering and settlement due in this cycle, at most one of each."""
+        dut = self.dut
+        build = self.build
+        random = self.random
+        lower = None
+        if self.lowers and self.lowers[0][0] <= self.cycle:
+            _, lower = self.lowers.popleft()
+        settle = None
+        if self.settles and self.settles[0][0] <= self.cycle:
+            _, tag, beats = self.settles.popleft()
+            settle = (tag, beats)
+
+        # Idle tags and beats are random, so that only the valid strobes count
+        dut.collector_ingress_lower.value = int(lower is not None)
+        dut.collector_ingress_lower_tag.value = (lower if lower is not None
+                                                 else random.randrange(build.tags))
+        dut.release_ingress_settle_valid.value = int(settle is not None)
+        dut.release_ingress_settle_tag.value = (settle[0] if settle
+                                                else random.randrange(build.tags))
+        dut.release_ingress_settle_beats.value = (settle[1] if settle
+                                                  else random.randint(0, build.report_beats_max))
+        self.events_driven += int(lower is not None) + int(settle is not None)
+        return lower, settle
+
+    def schedule_event(self, tag):
+        """Owe one lowering or settlement for a scanned packet and return its cycle."""
+        build = self.build
+        random = self.random
+        kind = "lower" if random.random() < self.lower_rate else "settle"
+        due = self.cycle + random.randint(*self.event_delay)
+        due = max(-(-due // self.event_period) * self.event_period, self.event_due[kind] + 1)
+        self.event_due[kind] = due
+        if kind == "lower":
+            self.lowers.append((due, tag))
+        else:
+            matches = random.choice((0, 1, 2, random.randint(3, REPORT_CAP)))
+            self.settles.append((due, tag, build.report_beats(matches)))
+        self.events_scheduled += 1
+        return due
+
+    def update_charges(self, accept, released, beat, offered, diverted, lower, settle):
+        build = self.build
+        stage3 = None
+        if self.lasts_in_flight.popleft():
+            tag = self.scanned_packets % build.tags
+            stage3 = (tag, diverted)
+            if not diverted:
+                self.scanned_packets += 1
+                self.charged_tags.append(tag)
+        accepted_last = bool((accept and beat.last) or (released and offered[1].last))
+        self.charges.step(accept or released, accepted_last, stage3, lower, settle)
+        self.lasts_in_flight.append(accepted_last)
+
+    def update_gap(self, accept, released, beat, offered, enable, pending):
+        build = self.build
+        if (accept and beat.last) or (released and offered[1].last):
+            hold_spacing = enable or any(self.enable_history) or pending or released
+            self.tb_gap = build.hold_gap if hold_spacing else build.packet_gap
+            self.gaps["hold" if hold_spacing else "packet"] += 1
+            self.gaps["after_disable"] += int(not enable and any(self.enable_history))
+        elif self.tb_gap:
+            self.tb_gap -= 1
+        self.enable_history.appendleft(enable)
+        self.enable_history.pop()
 
     # ------------------------------------------------------------ acceptance
 
@@ -409,7 +493,8 @@ class IngressEnv:
             lines_ok = self.tb_free_lines >= 2 and self.tb_free_tags > 0 and self.driven[3]
         else:
             lines_ok = self.tb_free_lines >= 1 or not self.may_open()
-        terms = self.tb_credits > 0 and self.tb_debt == 0 and lines_ok
+        rate_ok = self.charges.within_allowance() and self.tb_gap == 0
+        terms = self.tb_credits > 0 and rate_ok and lines_ok
         release_turn = self.tb_released if self.tb_in_packet else True
         assert release_ready == int(terms and release_turn), \
             f"cycle {self.cycle}: release ready {release_ready}, terms {terms}"
@@ -419,10 +504,11 @@ class IngressEnv:
             allowed = terms and not pending and not offered and not self.tb_wait
         if ready:
             assert allowed, (f"cycle {self.cycle}: tready high with credits {self.tb_credits} "
-                             f"debt {self.tb_debt} lines {self.tb_free_lines} "
-                             f"tags {self.tb_free_tags} first {first}")
+                             f"debt {self.charges.debt} gap {self.tb_gap} "
+                             f"lines {self.tb_free_lines} tags {self.tb_free_tags} first {first}")
         else:
-            assert not allowed, f"cycle {self.cycle}: tready low with every condition met"
+            assert not allowed, (f"cycle {self.cycle}: tready low with every condition met, "
+                                 f"debt {self.charges.debt}")
             if first and beat is not None and self.tb_free_lines < 2:
                 self.blocked_first += 1
 
@@ -506,9 +592,16 @@ class IngressEnv:
             info = unpack(int(dut.ingress_history_end_info.value), build.end_fields())
             info["tag"] = int(dut.ingress_history_end_tag.value)
             self.ends.append(info)
+            assert self.charged_tags, f"cycle {self.cycle}: packet end with no charge recorded"
+            charged = self.charged_tags.popleft()
+            assert info["tag"] == charged, \
+                f"cycle {self.cycle}: packet end of tag {info['tag']}, charge kept for {charged}"
+
+            # The tag is freed only after its lowering or settlement
             lines = 1 + -(-info["length"] // LINE_BYTES)
+            event = self.schedule_event(info["tag"])
             delay = self.random.randint(*self.release_delay)
-            self.releases.append((self.cycle + delay, lines))
+            self.releases.append((max(self.cycle + delay, event + 1), lines))
         counts = int(dut.ingress_counts.value)
         if counts:
             mask = (1 << COUNT_STEP_BITS) - 1
@@ -579,6 +672,14 @@ class IngressEnv:
             f"segments still held: {self.stub.entries}, model {model.holes}"
         assert self.cause_pulses == model.fault_beats, \
             f"PROTOCOL_FAULT cause {self.cause_pulses} times, {model.fault_beats} faulty beats"
+
+        # Rate match
+        assert not self.lowers and not self.settles, "lowerings or settlements never driven"
+        assert self.events_scheduled == self.events_driven == len(self.ends), \
+            f"{self.events_driven} events for {len(self.ends)} scanned packets"
+        assert not self.charged_tags and not self.charges.pending, "charges left in flight"
+        dut._log.info("report charges: %s", dict(sorted(self.charges.stats.items())))
+        dut._log.info("packet gaps: %s", dict(sorted(self.gaps.items())))
         dut._log.info("checked %d packets, %d beats, %d stalls, %d history writes, %d held",
                       len(self.packets), self.accepted_beats, self.stalls, len(self.writes),
                       len(self.stub.held))

@@ -2,6 +2,7 @@
 # ingress_model.py : ingress reference model from the interface document
 # ============================================================================
 
+import collections
 import dataclasses
 
 LINE_BYTES = 64
@@ -13,6 +14,9 @@ GEN_BITS = 64
 USER_BITS = 66
 FULL_SEQ = 0xFFFFFFFF
 HALF_SEQ = 1 << 31
+REPORT_HEADER_BYTES = 16
+REPORT_CAP = 16
+REPORT_ENTRY_BYTES = 4
 
 COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", "BUCKET_HITS",
             "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS", "DRAM_ERRORS",
@@ -43,6 +47,7 @@ class Build:
     largest_packet: int
     collector_depth: int
     hole_entries: int
+    output_allowance: int
 
     @property
     def history_bytes(self):
@@ -50,7 +55,22 @@ class Build:
 
     @property
     def header_beats(self):
-        return -(-16 // self.beat_bytes)
+        return -(-REPORT_HEADER_BYTES // self.beat_bytes)
+
+    def report_beats(self, matches):
+        return -(-(REPORT_HEADER_BYTES + REPORT_ENTRY_BYTES * matches) // self.beat_bytes)
+
+    @property
+    def report_beats_max(self):
+        return self.report_beats(REPORT_CAP)
+
+    @property
+    def packet_gap(self):
+        return self.header_beats
+
+    @property
+    def hold_gap(self):
+        return max(self.header_beats, 2)
 
     @property
     def beats_per_line(self):
@@ -122,9 +142,9 @@ class Build:
 
 
 BUILDS = {
-    32: Build("large", 32, 8, 4096, 512, 1024, 9216, 64, 64),
-    8: Build("small", 8, 8, 1024, 128, 512, 9216, 32, 16),
-    4: Build("layout", 4, 2, 16, 16, 32, 1024, 16, 4),
+    32: Build("large", 32, 8, 4096, 512, 1024, 9216, 64, 64, 2),
+    8: Build("small", 8, 8, 1024, 128, 512, 9216, 32, 16, 1),
+    4: Build("layout", 4, 2, 16, 16, 32, 1024, 16, 4, 4),
 }
 
 
@@ -487,3 +507,114 @@ class IngressModel:
             return True
         behind = (context.expected - first.seq) & FULL_SEQ
         return 1 <= behind <= settings.hold_window and tcp_length <= behind
+
+
+# ============================================================================
+# Report charges
+# ============================================================================
+
+@dataclasses.dataclass
+class Charge:
+    beats: int
+    paid: int = 0
+    tag: int = None
+
+    @property
+    def unpaid(self):
+        return max(0, self.beats - self.paid)
+
+
+class ChargeModel:
+    """Report charges of the rate match, each repaid oldest first.
+
+    A charge is pending from its last beat's acceptance until that beat
+    reaches stage 3, and is then kept by its packet's tag while any of it
+    is unpaid.
+    """
+
+    def __init__(self, build):
+        self.build = build
+        self.pending = collections.deque()
+        self.records = {}
+        self.stats = collections.Counter()
+
+    @property
+    def debt(self):
+        return (sum(charge.unpaid for charge in self.pending)
+                + sum(charge.unpaid for charge in self.records.values()))
+
+    def within_allowance(self):
+        return self.debt <= self.build.output_allowance
+
+    def oldest(self):
+        for charge in list(self.records.values()) + list(self.pending):
+            if charge.unpaid:
+                return charge
+        return None
+
+    def change(self, tag, beats, kind):
+        """Apply a lowering or settlement and return the charge it met, if any."""
+        charge = self.records.get(tag)
+        if charge is None:
+            self.stats[f"{kind}_after_paid"] += 1
+            return None
+        before = charge.unpaid
+        charge.beats = beats
+        refund = before - charge.unpaid
+        self.stats[f"{kind}_unpaid"] += 1
+        self.stats["refunded_beats"] += refund
+        if charge.paid and refund:
+            self.stats["refund_after_part_paid"] += 1
+        return charge
+
+    def step(self, accepted, accepted_last, stage3=None, lower=None, settle=None):
+        """Charges after one cycle.
+
+        stage3 is (tag, diverted) of a last beat at stage 3, lower is a tag
+        and settle a (tag, beats) pair.
+        """
+        build = self.build
+
+        # Given-up cycle
+        target = None if accepted else self.oldest()
+
+        # Lowering and settlement
+        self.stats["lower_with_settle"] += int(lower is not None and settle is not None)
+        met = []
+        if lower is not None:
+            met.append(self.change(lower, build.header_beats, "lower"))
+        if settle is not None:
+            met.append(self.change(settle[0], settle[1], "settle"))
+
+        # The repayment goes to the oldest unpaid charge as the cycle starts.
+        # When an event of the same cycle leaves that charge paid, it is lost
+        # rather than passed on, so the input errs towards withholding.
+        if target is not None:
+            if any(charge is target for charge in met):
+                self.stats["event_with_repayment"] += 1
+            if target.unpaid:
+                target.paid += 1
+            else:
+                self.stats["repayment_lost"] += 1
+                self.stats["repayment_lost_before_younger"] += int(self.oldest() is not None)
+        for tag in [tag for tag, charge in self.records.items() if not charge.unpaid]:
+            del self.records[tag]
+
+        # Stage 3 takes the oldest pending charge
+        if stage3 is not None:
+            tag, diverted = stage3
+            assert self.pending, "last beat at stage 3 with no pending charge"
+            self.stats["two_pending"] += int(len(self.pending) == 2)
+            charge = self.pending.popleft()
+            self.stats["pending_repaid"] += int(charge.paid > 0)
+            if diverted:
+                self.stats["diverted_refund"] += int(charge.unpaid > 0)
+            elif charge.unpaid:
+                assert tag not in self.records, f"tag {tag} charged twice"
+                charge.tag = tag
+                self.records[tag] = charge
+            else:
+                self.stats["paid_before_stage3"] += 1
+
+        if accepted_last:
+            self.pending.append(Charge(build.report_beats_max))

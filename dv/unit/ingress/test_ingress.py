@@ -28,7 +28,7 @@ async def started(dut, budget, **options):
 @cocotb.test()
 async def one_beat_segments_back_to_back(dut):
     """Short segments of one flow at the highest rate the input takes."""
-    env = await started(dut, 6000, valid_rate=1.0, credit_rate=1.0, report_beat_rate=0.0)
+    env = await started(dut, 6000, valid_rate=1.0, credit_rate=1.0, event_delay=(1, 8))
     build = env.build
     random = env.random
     size = build.beat_bytes
@@ -162,7 +162,7 @@ async def oversize_packet(dut):
 @cocotb.test()
 async def history_full_first_beat(dut):
     """A first beat opens two lines, so one free line must hold it back."""
-    env = await started(dut, 20000, valid_rate=1.0, credit_rate=1.0, report_beat_rate=0.0)
+    env = await started(dut, 20000, valid_rate=1.0, credit_rate=1.0, event_delay=(1, 8))
     build = env.build
     random = env.random
     lines = build.history_lines
@@ -208,7 +208,7 @@ async def history_full_first_beat(dut):
 async def random_traffic(dut):
     """Mixed traffic with stalls everywhere, scan enable and map changes."""
     env = await started(dut, 60000, valid_rate=0.7, credit_rate=0.5, release_delay=(2, 200),
-                        report_beat_rate=0.05)
+                        event_delay=(1, 120))
     build = env.build
     random = env.random
     size = build.beat_bytes
@@ -264,7 +264,7 @@ async def random_traffic(dut):
 @cocotb.test()
 async def credit_and_tag_limits(dut):
     """The input stops at the collector's depth and at the last free tag."""
-    env = await started(dut, 12000, valid_rate=1.0, credit_rate=0.0, report_beat_rate=0.0)
+    env = await started(dut, 12000, valid_rate=1.0, credit_rate=0.0, event_delay=(1, 8))
     build = env.build
     random = env.random
 
@@ -286,7 +286,8 @@ async def credit_and_tag_limits(dut):
     for index in range(build.tags + 5):
         env.send(segment(build, text(random, random.randint(0, 6)), flow=2, seq=index,
                          stream=False))
-    for _ in range(8 * build.tags):
+    # A packet may wait for the whole of its report charge to be repaid
+    for _ in range((build.report_beats_max + 4) * build.tags):
         await RisingEdge(dut.clk)
     assert len(env.packets) - before == build.tags, \
         f"{len(env.packets) - before} packets taken with {build.tags} tags"
@@ -317,7 +318,7 @@ def segments(build, random, flow, seq, lengths):
 @cocotb.test()
 async def short_held_segments_back_to_back(dut):
     """Held one-beat segments leave no gap in tags or lines."""
-    env = await started(dut, 20000, valid_rate=1.0, credit_rate=1.0, report_beat_rate=0.0)
+    env = await started(dut, 20000, valid_rate=1.0, credit_rate=1.0, event_delay=(1, 8))
     build = env.build
     random = env.random
     size = build.beat_bytes
@@ -490,7 +491,7 @@ async def released_beats_through_arbiter(dut):
     """Releases win the packet boundary, take the map in force, and carry
     the oversize flag; a segment offered right behind its trigger waits for
     the release decision and is scanned after the release."""
-    env = await started(dut, 60000, valid_rate=1.0, credit_rate=1.0, report_beat_rate=0.0)
+    env = await started(dut, 60000, valid_rate=1.0, credit_rate=1.0, event_delay=(1, 8))
     build = env.build
     random = env.random
     size = build.beat_bytes
@@ -529,7 +530,7 @@ async def released_beats_through_arbiter(dut):
 async def reordered_traffic(dut):
     """Flows whose segments arrive locally out of order, with stalls."""
     env = await started(dut, 80000, valid_rate=0.8, credit_rate=0.6, release_delay=(2, 100),
-                        report_beat_rate=0.03)
+                        event_delay=(1, 80))
     build = env.build
     random = env.random
     reassembly_on(env, hold_window=4000)
@@ -548,3 +549,101 @@ async def reordered_traffic(dut):
     await env.drain()
     env.check()
     assert env.model.counts["HELD_SEGMENTS"] > 0
+
+
+# ============================================================================
+# Rate match: report charges, lowerings and settlements
+# ============================================================================
+
+@cocotb.test()
+async def report_charges(dut):
+    """Lowerings and settlements meet charges pending, unpaid, part paid,
+    paid and diverted, and tready follows the unpaid total every cycle."""
+    env = await started(dut, 60000, valid_rate=1.0, credit_rate=1.0, event_delay=(1, 4))
+    build = env.build
+    random = env.random
+    size = build.beat_bytes
+    stats = env.charges.stats
+
+    # Pairs of one-beat packets after a quiet spell. On the large build the
+    # second charge is taken before the first reaches stage 3.
+    seq = 0
+    for _ in range(12):
+        for _ in range(2):
+            payload = text(random, random.randint(1, size))
+            env.send(segment(build, payload, flow=30, seq=seq))
+            seq += len(payload)
+        await env.wait_idle(settle=2 * build.report_beats_max)
+
+    # One-beat packets at the highest rate
+    for _ in range(80):
+        payload = text(random, random.randint(1, size))
+        env.send(segment(build, payload, flow=30, seq=seq))
+        seq += len(payload)
+    await env.wait_idle()
+
+    # Longer packets keep the input busy, so charges behind the oldest are
+    # still whole when their events arrive
+    env.event_delay = (1, 12)
+    for _ in range(60):
+        payload = text(random, random.randint(2 * size, 8 * size))
+        env.send(segment(build, payload, flow=31, seq=seq))
+        seq += len(payload)
+    await env.wait_idle()
+
+    # Events due on a common period, so that lowerings and settlements meet
+    env.event_period = 4 * build.report_beats_max
+    for _ in range(40):
+        payload = text(random, random.randint(1, 2 * size))
+        env.send(segment(build, payload, flow=31, seq=seq))
+        seq += len(payload)
+    await env.wait_idle()
+    env.event_period = 1
+
+    # Sparse input and late events, which find the charge already repaid
+    env.valid_rate = 0.1
+    env.event_delay = (2 * build.report_beats_max, 6 * build.report_beats_max)
+    for _ in range(40):
+        payload = text(random, random.randint(1, 3 * size))
+        env.send(segment(build, payload, flow=32, seq=seq))
+        seq += len(payload)
+    await env.wait_idle()
+
+    # Segments held ahead of a missing one are diverted, then filled
+    env.valid_rate = 1.0
+    env.event_delay = (1, 20)
+    reassembly_on(env)
+    start = 5000
+    env.send(segment(build, text(random, 2 * size), flow=33, seq=start))
+    start += 2 * size
+    missing = random.randint(1, size)
+    held, end = segments(build, random, 33, start + missing,
+                         [random.randint(1, size) for _ in range(8)])
+    for _, beats in held:
+        env.send(beats)
+    await env.wait_idle()
+    env.send(segment(build, text(random, missing), flow=33, seq=start))
+    env.send(segment(build, text(random, size), flow=33, seq=end))
+    await env.drain()
+
+    # Reassembly turned off with one-beat packets waiting, so the longer gap
+    # still holds for the first of them
+    env.settings.enable = False
+    for _ in range(6):
+        env.send(segment(build, text(random, size), flow=34, seq=0, stream=False))
+    await env.drain()
+    env.check()
+
+    for name in ("lower_unpaid", "settle_unpaid", "lower_after_paid", "settle_after_paid",
+                 "refund_after_part_paid", "event_with_repayment", "repayment_lost",
+                 "pending_repaid", "diverted_refund", "lower_with_settle"):
+        assert stats[name] > 0, f"no case of {name}: {dict(stats)}"
+    assert stats["event_with_repayment"] > stats["repayment_lost"], \
+        f"no event left its charge unpaid in a repaying cycle: {dict(stats)}"
+    # Only the large build's allowance leaves a younger charge unpaid when an
+    # event pays the oldest, which tells a lost repayment from one passed on
+    if build.name == "large":
+        assert stats["two_pending"] > 0, f"never two charges pending: {dict(stats)}"
+        assert stats["repayment_lost_before_younger"] > 0, dict(stats)
+    assert env.gaps["after_disable"] > 0 and env.gaps["packet"] > 0, dict(env.gaps)
+    assert env.model.counts["RELEASED_SEGMENTS"] == 8

@@ -59,9 +59,11 @@ class Build:
     def admit_lines(self):
         return 2 * self.largest_lines
 
+    # Ingress spaces packets by the report header's beats, and by at least
+    # two cycles while reassembly is on
     @property
     def withhold(self):
-        return -(-16 // self.beat_bytes) + 1
+        return max(-(-16 // self.beat_bytes), 2)
 
     # Packed layouts, most significant field first
     def user(self):

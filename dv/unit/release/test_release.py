@@ -104,6 +104,7 @@ class Packet:
         self.seq = random.getrandbits(32)
         self.stream = random.getrandbits(1)
         self.items = []
+        self.raised = False
         self.tag = None
         self.generation = None
         self.first_line = None
@@ -219,8 +220,9 @@ class Bench:
         self.sent_reports = collections.deque()
         self.reports_done = 0
         self.frees = 0
-        self.report_beat_pulses = 0
-        self.expected_report_beats = 0
+        self.expected_settles = collections.deque()
+        self.settled = set()
+        self.raised_packets = 0
         self.counts = collections.Counter()
         self.expected_counts = collections.Counter()
         self.out_beats = 0
@@ -259,7 +261,10 @@ class Bench:
                 self.updates.append(("start", packet))
                 beats, report_beats = expected_beats(build, packet)
                 self.expected.extend((packet, beat) for beat in beats)
-                self.expected_report_beats += max(0, report_beats - build.header_beats)
+                packet.raised = any(not item.mark for item in packet.items)
+                if packet.raised:
+                    self.expected_settles.append((packet, report_beats))
+                    self.raised_packets += 1
                 self.writing = packet
         if self.writing is not None:
             packet = self.writing
@@ -451,6 +456,8 @@ class Bench:
         if not (user >> 66 & 1):
             self.expected_counts["BYTES_OUT"] += len(chunk)
         if exp_last:
+            if packet.raised and packet.index not in self.settled:
+                self.error(f"packet {packet.index} report sent before its settlement")
             _, count, overflow = packet.expected_report()
             self.expected_counts["PACKETS_OUT"] += 1
             self.expected_counts["MATCHES"] += count
@@ -484,10 +491,28 @@ class Bench:
                     for beat in range(self.build.beats_per_line):
                         self.store.pop((line, beat), None)
                 self.frees += 1
-        self.report_beat_pulses += int(dut.release_ingress_report_beat.value)
         steps = int(dut.release_counts.value)
         for index, name in enumerate(COUNTER_NAMES):
             self.counts[name] += (steps >> (COUNT_STEP_BITS * index)) & ((1 << COUNT_STEP_BITS) - 1)
+
+    def sample_settle(self):
+        dut = self.dut
+        if not int(dut.release_ingress_settle_valid.value):
+            return
+        tag = int(dut.release_ingress_settle_tag.value)
+        beats = int(dut.release_ingress_settle_beats.value)
+        unraised = [packet.index for packet in self.live
+                    if packet.tag == tag and not packet.raised]
+        if unraised:
+            self.error(f"settlement for packet {unraised[0]}, which has only a bare mark")
+        if not self.expected_settles:
+            self.error(f"settlement of tag {tag} with none expected")
+            return
+        packet, want = self.expected_settles.popleft()
+        if (tag, beats) != (packet.tag, want):
+            self.error(f"settlement of tag {tag} for {beats} beats, expected packet {packet.index} "
+                       f"tag {packet.tag} for {want} beats")
+        self.settled.add(packet.index)
 
     def sample_oldest(self):
         value = int(self.dut.release_regs_oldest_gen.value)
@@ -504,6 +529,7 @@ class Bench:
     def sample(self):
         self.sample_history()
         self.sample_tracker()
+        self.sample_settle()
         self.sample_output()
         self.sample_release()
         self.sample_oldest()
@@ -528,6 +554,7 @@ class Bench:
             dut.ingress_release_start.value = 0
             dut.ingress_release_beat_written.value = 0
             await ReadOnly()
+            self.sample_settle()
             self.sample_release()
             await RisingEdge(dut.clk)
 
@@ -539,8 +566,8 @@ class Bench:
                                  f"{len(self.expected)} beats outstanding, {self.frees} frees")
         assert self.credits_back == self.allocated, (self.credits_back, self.allocated)
         assert not self.entry_items, "tracker entries never freed"
-        assert self.report_beat_pulses == self.expected_report_beats, \
-            (self.report_beat_pulses, self.expected_report_beats)
+        assert not self.expected_settles, f"{len(self.expected_settles)} settlements never came"
+        assert len(self.settled) == self.raised_packets, (len(self.settled), self.raised_packets)
         for name in COUNTER_NAMES:
             assert self.counts[name] == self.expected_counts[name], \
                 (name, self.counts[name], self.expected_counts[name])
@@ -604,8 +631,10 @@ async def run_random(dut, count, in_rate, ready_rate, long_rate, first_match_rat
 @cocotb.test()
 async def random_traffic(dut):
     """Mixed packets, out-of-order slot writes, drains and output backpressure"""
-    await run_random(dut, count=150, in_rate=0.8, ready_rate=0.7, long_rate=0.05,
-                     first_match_rate=0.2, heavy=True, seed=1, limit=60000)
+    bench = await run_random(dut, count=150, in_rate=0.8, ready_rate=0.7, long_rate=0.05,
+                             first_match_rate=0.2, heavy=True, seed=1, limit=60000)
+    # Both packets with candidates and packets of a bare mark only
+    assert 0 < bench.raised_packets < len(bench.packets), bench.raised_packets
 
 
 @cocotb.test()
