@@ -49,7 +49,7 @@
 #define DMSN_KEY_HI(bank, d)       ((bank) + 8u * (d) + 4u)
 
 #define DMSN_ID_VALUE              0x444D534Eu
-#define DMSN_VERSION_VALUE         0x00000102u
+#define DMSN_VERSION_VALUE         0x00000103u
 
 /* ========================================================================== */
 /* Register fields                                                            */

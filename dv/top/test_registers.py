@@ -7,7 +7,7 @@ import cocotb
 from dmsn_env import (COUNTER_BASE, CTRL, HOLD_LIMIT, HOLD_WINDOW, REASSEMBLY_STATUS, SNAPSHOT,
                       VERSION, Env, watchdog)
 
-RELEASE = 0x0102
+RELEASE = 0x0103
 
 RESET_VALUES = {
     CTRL: 0x1,

@@ -84,7 +84,7 @@ RESET_VALUES = {
     OLDEST_GEN_HI: 0,
     FILTER_MAP: 0x76543210,
     SNAPSHOT: 0,
-    VERSION: 0x0102,
+    VERSION: 0x0103,
     KEY_STATUS: 0,
     HOLD_WINDOW: 0x0000FFFF,
     HOLD_LIMIT: 4096,
@@ -750,7 +750,7 @@ async def c_header_agrees(dut):
     expected.update({f"DMSN_ERR_{name}": n for n, name in enumerate(errors)})
     expected.update({f"DMSN_OP_{name}": n for n, name in enumerate(opcodes)})
     expected.update({
-        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0102,
+        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0103,
         "DMSN_VERSION_MAJOR_SHIFT": 8, "DMSN_VERSION_MAJOR_MASK": 0xFF00,
         "DMSN_VERSION_MINOR_SHIFT": 0, "DMSN_VERSION_MINOR_MASK": 0xFF,
         "DMSN_DESC_FLAGS_RESERVED": 0xE0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
