@@ -19,7 +19,7 @@ LATENCY_PACKETS = 1200
 FILLS_IN_FLIGHT = {"large": 32, "small": 16}
 RETIRE_TARGET = 1.0
 FIRST_BEAT_LINES = 2
-REFUSAL_CAUSES = ("debt", "credit", "output", "lines", "tags", "release_pending", "other")
+REFUSAL_CAUSES = ("gap", "debt", "credit", "output", "lines", "tags", "release_pending", "other")
 
 
 # ============================================================================
@@ -72,10 +72,11 @@ def record_indices(signatures):
 # ============================================================================
 
 async def watch_refusals(env, counts):
-    """Count the refused input cycles by cause, and the report beats that add debt.
+    """Count the refused input cycles by cause, and the report beats given back.
 
     A refused cycle counts once, under the first cause that holds in this
-    order: report debt, collector credit, output behind (m_axis_tready low or
+    order: packet gap, report charges over the allowance, collector credit,
+    output behind (m_axis_tready low or
     the output FIFO full), history lines, packet tags, release pending, other.
     The output comes ahead of lines and tags, because both are freed only as
     packets leave. Other holds the remaining terms (ready_q, init_done and
@@ -94,10 +95,13 @@ async def watch_refusals(env, counts):
     edge = RisingEdge(dut.clk)
     while True:
         await edge
-        counts["report_beats"] += int(ingress.release_ingress_report_beat.value)
+        if int(ingress.release_ingress_settle_valid.value):
+            counts["settled_beats"] += int(ingress.release_ingress_settle_beats.value)
         if not int(dut.s_axis_tvalid.value) or int(dut.s_axis_tready.value):
             continue
-        if int(ingress.debt_q.value):
+        if int(ingress.gap_q.value):
+            cause = "gap"
+        elif not int(ingress.rate_ready.value):
             cause = "debt"
         elif not int(ingress.credits_q.value):
             cause = "credit"
@@ -152,7 +156,7 @@ async def line_rate(dut, workload="standard", latency=250, cycles=LINE_RATE_CYCL
         length = rng.randint(64, 9216)
         env.send_segment(rng.randrange(flows), rng.randbytes(length))
         queued += length
-    refusals = dict.fromkeys(REFUSAL_CAUSES, 0) | {"report_beats": 0}
+    refusals = dict.fromkeys(REFUSAL_CAUSES, 0) | {"settled_beats": 0}
     monitor = cocotb.start_soon(watch_refusals(env, refusals))
     start_valid, start_accepted = env.valid_cycles, env.accepted_cycles
     start_packets = env.packets_sent
@@ -176,7 +180,7 @@ async def line_rate(dut, workload="standard", latency=250, cycles=LINE_RATE_CYCL
     refused = sum(refusals[name] or 0 for name in REFUSAL_CAUSES)
     print(f"LINE_RATE_REFUSED build={build.name} workload={workload} "
           f"refused={refused} port_refused={valid - accepted} {refusal_text(refusals, valid)} "
-          f"packets={packets} extra_report_beats={refusals['report_beats']}")
+          f"packets={packets} settled_beats={refusals['settled_beats']}")
     if valid < cycles - 10:
         raise AssertionError(f"source valid in only {valid} of {cycles} cycles")
     if figure < LINE_RATE_TARGET:

@@ -186,3 +186,15 @@ top_reassembly_figures_reordered_large_TOP    := dmsn_top_large
 top_reassembly_figures_reordered_large_DIR    := dv/top
 top_reassembly_figures_reordered_large_MODULE := test_reassembly_figures_reordered_large
 top_reassembly_figures_reordered_large_FILES  := dv/top/large.f
+
+TESTS += top_rate_match
+top_rate_match_TOP    := dmsn_top_small
+top_rate_match_DIR    := dv/top
+top_rate_match_MODULE := test_rate_match
+top_rate_match_FILES  := dv/top/small.f
+
+TESTS += top_rate_match_large
+top_rate_match_large_TOP    := dmsn_top_large
+top_rate_match_large_DIR    := dv/top
+top_rate_match_large_MODULE := test_rate_match_large
+top_rate_match_large_FILES  := dv/top/large.f
