@@ -1,0 +1,16 @@
+# ============================================================================
+# m58.eqy : mutant 58 against the rate match, layout build
+# ============================================================================
+
+[gold]
+read_slang -D DMSN_BUILD_LAYOUT --top dmsn_rate_match rtl/dmsn_pkg.sv rtl/front/dmsn_rate_match.sv
+prep -top dmsn_rate_match
+
+[gate]
+read_slang -D DMSN_BUILD_LAYOUT --top dmsn_rate_match rtl/dmsn_pkg.sv build/mutants-eqy/m58/dmsn_rate_match.sv
+prep -top dmsn_rate_match
+
+[strategy sat]
+use sat
+depth 2
+timeout 60
