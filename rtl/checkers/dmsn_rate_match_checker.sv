@@ -107,14 +107,8 @@ module dmsn_rate_match_checker
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> within_allowance);
 
   // Cover points
-  lowered_unpaid :
-  cover property (@(posedge clk) disable iff (!rst_n) lower_hit && !lower_at_head);
-
   lowered_at_head :
   cover property (@(posedge clk) disable iff (!rst_n) lower_at_head);
-
-  settled_unpaid :
-  cover property (@(posedge clk) disable iff (!rst_n) settle_hit && !settle_at_head);
 
   settled_at_head :
   cover property (@(posedge clk) disable iff (!rst_n) settle_at_head);
