@@ -202,6 +202,10 @@ package dmsn_pkg;
                                      + BEAT_BYTES - 1) / BEAT_BYTES;
   localparam int REPORT_CHARGE_BITS = $clog2(REPORT_BEATS_MAX + 1);
   localparam int OUTPUT_ALLOWANCE = BUILD.output_allowance;
+  localparam int MISS_ALLOWANCE_WANTED = OUTPUT_ALLOWANCE + 4 * REPORT_BEATS_MAX;
+  localparam int MISS_ALLOWANCE_TAGS = (TAGS / 2) * HEADER_BEATS - REPORT_BEATS_MAX;
+  localparam int MISS_ALLOWANCE = (MISS_ALLOWANCE_WANTED < MISS_ALLOWANCE_TAGS)
+                                ? MISS_ALLOWANCE_WANTED : MISS_ALLOWANCE_TAGS;
   localparam int PACKET_GAP = HEADER_BEATS;
   localparam int HOLD_GAP = (HEADER_BEATS > 2) ? HEADER_BEATS : 2;
 

@@ -137,6 +137,7 @@ module dmsn_top
   logic [1:0]     collector_ingress_credit;
   logic           collector_ingress_lower;
   tag_t           collector_ingress_lower_tag;
+  logic           cache_ingress_fill_pending;
 
   // Ingress to history and release
   logic           ingress_history_tail_valid;
@@ -291,6 +292,7 @@ module dmsn_top
       .collector_ingress_credit           (collector_ingress_credit),
       .collector_ingress_lower            (collector_ingress_lower),
       .collector_ingress_lower_tag        (collector_ingress_lower_tag),
+      .cache_ingress_fill_pending         (cache_ingress_fill_pending),
       .ingress_history_tail_valid         (ingress_history_tail_valid),
       .ingress_history_tail_line          (ingress_history_tail_line),
       .ingress_history_tail_data          (ingress_history_tail_data),
@@ -498,7 +500,8 @@ module dmsn_top
       .axi_cache_data                  (axi_cache_data),
       .axi_cache_last                  (axi_cache_last),
       .axi_cache_error                 (axi_cache_error),
-      .cache_counts                    (cache_counts)
+      .cache_counts                    (cache_counts),
+      .cache_ingress_fill_pending      (cache_ingress_fill_pending)
   );
 
   dmsn_compare u_compare (

@@ -32,7 +32,10 @@ module dmsn_cache
     input  logic                        axi_cache_last,
     input  logic                        axi_cache_error,
 
-    output counter_steps_t cache_counts
+    output counter_steps_t cache_counts,
+
+    // Rate match
+    output logic cache_ingress_fill_pending
 );
 
   localparam int SET_BITS = $clog2(CACHE_SETS);
@@ -731,6 +734,15 @@ module dmsn_cache
     cache_counts = '0;
     cache_counts[COUNT_CACHE_HITS] = COUNT_STEP_BITS'(hits_q);
     cache_counts[COUNT_CACHE_MISSES] = COUNT_STEP_BITS'(misses_q);
+  end
+
+  // Record fills in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_ingress_fill_pending <= 1'b0;
+    end else begin
+      cache_ingress_fill_pending <= (fill_valid_q != '0);
+    end
   end
 
 endmodule

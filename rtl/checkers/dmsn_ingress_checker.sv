@@ -23,7 +23,8 @@ module dmsn_ingress_checker
     input logic           [                  LINE_BITS:0] free_lines_q,
     input logic           [$clog2(COLLECTOR_DEPTH+1)-1:0] credits_q,
     input logic           [                   TAG_BITS:0] free_tags_q,
-    input logic           [$clog2(OUTPUT_ALLOWANCE+2*REPORT_BEATS_MAX+1)-1:0] debt_q,
+    input logic           [$clog2(MISS_ALLOWANCE+2*REPORT_BEATS_MAX+1)-1:0] debt_q,
+    input logic                                           within_allowance,
     input logic           [$clog2(HOLD_GAP+1)-1:0] gap_q,
     input logic                                           in_last,
     input logic                                           collector_ingress_lower,
@@ -103,9 +104,9 @@ module dmsn_ingress_checker
     input logic                         context_zero_unchanged
 );
 
-  localparam int DEBT_BITS = $clog2(OUTPUT_ALLOWANCE + 2 * REPORT_BEATS_MAX + 1);
+  localparam int DEBT_BITS = $clog2(MISS_ALLOWANCE + 2 * REPORT_BEATS_MAX + 1);
   localparam logic [DEBT_BITS-1:0] ALLOWANCE = DEBT_BITS'(OUTPUT_ALLOWANCE);
-  localparam logic [DEBT_BITS-1:0] DEBT_LIMIT = DEBT_BITS'(OUTPUT_ALLOWANCE + REPORT_BEATS_MAX);
+  localparam logic [DEBT_BITS-1:0] DEBT_LIMIT = DEBT_BITS'(MISS_ALLOWANCE + REPORT_BEATS_MAX);
 
   localparam int PIPELINE_LATENCY = 4;
 
@@ -180,7 +181,7 @@ module dmsn_ingress_checker
 
   no_accept_over_allowance :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> (debt_q <= ALLOWANCE) && (gap_q == '0));
+    accept |-> within_allowance && (gap_q == '0));
 
   debt_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -473,7 +474,7 @@ module dmsn_ingress_checker
   logic base_ready;
 
   assign base_ready = ready_q && init_done && (credits_q != '0)
-                    && (debt_q <= ALLOWANCE) && (gap_q == '0)
+                    && within_allowance && (gap_q == '0)
                     && regs_ingress_scan_enable && (free_lines_q >= FIRST_BEAT_LINES)
                     && (free_tags_q != '0);
 
@@ -579,7 +580,7 @@ module dmsn_ingress_checker
 
   rate_match_hold :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s_axis_tvalid && !in_packet_q && (debt_q > ALLOWANCE));
+    s_axis_tvalid && !in_packet_q && !within_allowance);
 
   rate_match_within_allowance :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -682,6 +683,7 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .credits_q(credits_q),
     .free_tags_q(free_tags_q),
     .debt_q(u_rate_match.debt_q),
+    .within_allowance(u_rate_match.within_allowance),
     .gap_q(gap_q),
     .in_last(in_last),
     .collector_ingress_lower(collector_ingress_lower),

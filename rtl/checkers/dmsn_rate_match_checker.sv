@@ -39,7 +39,8 @@ module dmsn_rate_match_checker
   localparam int CHARGE_SLOT_BITS = $clog2(CHARGE_SLOTS);
   localparam int SUM_BITS = DEBT_BITS + CHARGE_SLOT_BITS + 2;
   localparam logic [SUM_BITS-1:0] FULL_SUM = SUM_BITS'(unsigned'(REPORT_BEATS_MAX));
-  localparam logic [DEBT_BITS-1:0] DEBT_LIMIT = DEBT_BITS'(unsigned'(OUTPUT_ALLOWANCE + REPORT_BEATS_MAX));
+  localparam logic [DEBT_BITS-1:0] DEBT_LIMIT = DEBT_BITS'(unsigned'(MISS_ALLOWANCE + REPORT_BEATS_MAX));
+  localparam logic [DEBT_BITS-1:0] ALLOWANCE = DEBT_BITS'(unsigned'(OUTPUT_ALLOWANCE));
   localparam logic [COUNT_BITS-1:0] SLOT_LIMIT = COUNT_BITS'(unsigned'(CHARGE_SLOTS));
   localparam logic [PENDING_BITS-1:0] FULL_PENDING = PENDING_BITS'(unsigned'(REPORT_BEATS_MAX));
   localparam logic [CHARGE_BITS-1:0] FULL_CHARGE = CHARGE_BITS'(unsigned'(REPORT_BEATS_MAX));
@@ -124,6 +125,9 @@ module dmsn_rate_match_checker
 
   pending_repaid :
   cover property (@(posedge clk) disable iff (!rst_n) last_s3_valid && (pending_paid_q != '0));
+
+  accept_in_miss_allowance :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && accept_last && (debt_q > ALLOWANCE));
 
   accept_with_unpaid :
   cover property (@(posedge clk) disable iff (!rst_n) accept && accept_last && (debt_q != '0));

@@ -33,6 +33,7 @@ module dmsn_ingress
     input  logic          [1:0] collector_ingress_credit,
     input  logic                collector_ingress_lower,
     input  tag_t                collector_ingress_lower_tag,
+    input  logic                cache_ingress_fill_pending,
 
     // History buffer
     output logic           ingress_history_tail_valid,
@@ -600,6 +601,7 @@ module dmsn_ingress
       .last_s3_divert              (divert_s3),
       .collector_ingress_lower     (collector_ingress_lower),
       .collector_ingress_lower_tag (collector_ingress_lower_tag),
+      .cache_ingress_fill_pending  (cache_ingress_fill_pending),
       .release_ingress_settle_valid(release_ingress_settle_valid),
       .release_ingress_settle_tag  (release_ingress_settle_tag),
       .release_ingress_settle_beats(release_ingress_settle_beats),

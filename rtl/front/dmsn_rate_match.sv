@@ -17,6 +17,7 @@ module dmsn_rate_match
     input logic last_s3_divert,
 
     // Lowered and settled charges
+    input logic                          cache_ingress_fill_pending,
     input logic                          collector_ingress_lower,
     input tag_t                          collector_ingress_lower_tag,
     input logic                          release_ingress_settle_valid,
@@ -26,10 +27,10 @@ module dmsn_rate_match
     output logic within_allowance
 );
 
-  localparam int DEBT_BITS = $clog2(OUTPUT_ALLOWANCE + 2 * REPORT_BEATS_MAX + 1);
+  localparam int DEBT_BITS = $clog2(MISS_ALLOWANCE + 2 * REPORT_BEATS_MAX + 1);
   localparam int CHARGE_BITS = REPORT_CHARGE_BITS;
   localparam int PENDING_BITS = CHARGE_BITS + 1;
-  localparam int CHARGE_SLOTS_WANTED = 1 << $clog2(OUTPUT_ALLOWANCE + REPORT_BEATS_MAX + 2);
+  localparam int CHARGE_SLOTS_WANTED = 1 << $clog2(MISS_ALLOWANCE + REPORT_BEATS_MAX + 2);
   localparam int CHARGE_SLOTS = (CHARGE_SLOTS_WANTED < TAGS) ? CHARGE_SLOTS_WANTED : TAGS;
   localparam int CHARGE_SLOT_BITS = $clog2(CHARGE_SLOTS);
   localparam int COUNT_BITS = TAG_BITS + 1;
@@ -39,9 +40,16 @@ module dmsn_rate_match
   typedef logic [PENDING_BITS-1:0] pending_t;
   typedef logic [COUNT_BITS-1:0] count_t;
 
+  // Every unpaid charge holds at least the header beats, so the table must
+  // hold every charge that the largest unpaid total can spread over
+  if ((MISS_ALLOWANCE + REPORT_BEATS_MAX) / HEADER_BEATS >= CHARGE_SLOTS) begin : g_slots_check
+    $error("the charge table is smaller than the unpaid charges it may hold");
+  end
+
   localparam charge_t FULL_CHARGE = CHARGE_BITS'(REPORT_BEATS_MAX);
   localparam charge_t HEADER_CHARGE = CHARGE_BITS'(HEADER_BEATS);
   localparam debt_t ALLOWANCE = DEBT_BITS'(OUTPUT_ALLOWANCE);
+  localparam debt_t ALLOWANCE_IN_MISS = DEBT_BITS'(MISS_ALLOWANCE);
 
   // A charge is kept per packet from its last beat at stage 3, in tag order,
   // while any of it is unpaid. Until stage 3 it is pending, because the tag
@@ -92,7 +100,10 @@ module dmsn_rate_match
     return (charge > paid) ? charge - paid : '0;
   endfunction
 
-  assign within_allowance = (debt_q <= ALLOWANCE);
+  // A packet accepted while a record fill is in flight waits for that DRAM
+  // read, which its latency figure allows for, so the charges may then run
+  // further ahead
+  assign within_allowance = (debt_q <= (cache_ingress_fill_pending ? ALLOWANCE_IN_MISS : ALLOWANCE));
   assign repay = !accept && (debt_q != '0);
   assign records_any = (record_count_q != '0);
 

@@ -79,6 +79,7 @@ module dmsn_cache_tb
   logic                               axi_cache_last;
   logic                               axi_cache_error;
   counter_steps_t                     cache_counts;
+  logic                               cache_ingress_fill_pending;
   counter_steps_t                     axi_counts;
   causes_t                            axi_causes;
 
@@ -106,7 +107,8 @@ module dmsn_cache_tb
       .axi_cache_data                 (axi_cache_data),
       .axi_cache_last                 (axi_cache_last),
       .axi_cache_error                (axi_cache_error),
-      .cache_counts                   (cache_counts)
+      .cache_counts                   (cache_counts),
+      .cache_ingress_fill_pending     (cache_ingress_fill_pending)
   );
 
   dmsn_axi_read u_axi_read (
