@@ -198,3 +198,9 @@ top_rate_match_large_TOP    := dmsn_top_large
 top_rate_match_large_DIR    := dv/top
 top_rate_match_large_MODULE := test_rate_match_large
 top_rate_match_large_FILES  := dv/top/large.f
+
+TESTS += top_rate_match_stream_large
+top_rate_match_stream_large_TOP    := dmsn_top_large
+top_rate_match_stream_large_DIR    := dv/top
+top_rate_match_stream_large_MODULE := test_rate_match_stream_large
+top_rate_match_stream_large_FILES  := dv/top/large.f
