@@ -287,12 +287,16 @@ async def burst_then_short(dut):
     """The largest candidate burst the condition allows, then a one-beat packet."""
     build = build_of(dut)
     budget = CONDITION_BUDGET[build.name]
-    count = largest_burst(build, budget)
+    # The follower counts the burst too, so the burst leaves room for its report
+    def fits(burst, hits):
+        return (2 * (burst + hits) + report_beats(build, burst)
+                + report_beats(build, hits) <= budget)
 
-    # With one match in the follower, the burst gives up what the pair needs
+    count = largest_burst(build, budget)
+    while count and not fits(count, 0):
+        count -= 1
     shorter = count
-    while shorter and (2 * (shorter + 1) + report_beats(build, shorter)
-                       + report_beats(build, 1) > budget):
+    while shorter and not fits(shorter, 1):
         shorter -= 1
     pair = Signature(1, b"gh", class_index=0, record=1)
     single = Signature(2, b"qrs", class_index=1, record=2)

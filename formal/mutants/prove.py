@@ -25,8 +25,13 @@ def mutated_copy(row):
     source = ROOT / row["file"]
     lines = source.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
+
+    # A moved line is found as the mutant run finds it, when its text is unique
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        raise SystemExit(f"mutant {row['id']}: line gone from {row['file']}")
+        places = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            raise SystemExit(f"mutant {row['id']}: line gone from {row['file']}")
+        index = places[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     folder = ROOT / "build" / "mutants-eqy" / f"m{row['id']}"
