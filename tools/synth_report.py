@@ -130,6 +130,7 @@ def parse_checks(folder, name):
     patterns = [r"Endpoint (\S+), slack (-?[\d.]+)$", r"Startpoint (\S+), ",
                 r"\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$",
                 r"\s+-?[\d.]+\s+-?[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ ",
+                r"\s+-?[\d.]+\s+-?[\d.]+\s+input delay and latency$",
                 r"\s+-?[\d.]+\s+arrival at \S+ ", r"\s+-?[\d.]+\s+required$",
                 r"\s+-?[\d.]+\s+slack \((violated|MET|met)\)$", r"$"]
     paths, end = [], None
