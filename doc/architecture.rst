@@ -156,12 +156,21 @@ beats with ``HISTORY_BEAT_LATENCY``, and counts written payload beats from
 Rate match
 ----------
 
-Ingress withholds ``s_axis_tready`` for ``PACKET_WITHHOLD`` cycles
-(``HEADER_BEATS`` plus one, so that the output has slack to drain a backlog)
-after accepting a packet's last beat, and for one more cycle for every
-``release_ingress_report_beat`` pulse, which release sends for each report
-beat beyond the header beats. The reassembly hold pipeline relies on these
-cycles too. With at least two cycles between a last beat and the next first
+Ingress charges every packet ``REPORT_BEATS_MAX`` report beats when it
+accepts the packet's last beat, and ``dmsn_rate_match`` keeps the charges.
+A charge is pending until the last beat reaches S3, where the packet's tag
+is assigned, and it then becomes a record in a small table indexed by tag.
+Records are repaid oldest first, one beat for each cycle in which ingress
+accepts no beat. The collector sends ``collector_ingress_lower`` with the tag
+of a packet that raised no candidate, and egress sends
+``release_ingress_settle_valid`` with the tag and real size of every other
+report when it sets the report up. Either event lowers only the unpaid part
+of its record, and an event for a record already repaid is ignored. A
+diverted segment's pending charge is dropped at S3. The input is ready while
+the unpaid total is within ``OUTPUT_ALLOWANCE`` and no spacing cycle is left.
+After every last beat ``PACKET_GAP`` (the header beats) cycles are withheld,
+which the flow context forwarding relies on, and ``HOLD_GAP`` (two) while
+reassembly is active. With two cycles between a last beat and the next first
 beat, a hole entry that one segment creates at S3 is seen by the next
 segment's lookup at S1, and at most one segment is accepted and undecided
 when a flush begins.
@@ -334,11 +343,15 @@ Total                           38, 40  Large build, small build
 ================== ============ ======= =======================================
 
 The all-hit latency figure is larger than this sum, because the candidates of
-one packet leave the collector one a cycle and the latest candidate of a
-packet with several true matches waits behind the others. The test's worst
-packet adds 8 cycles in the large build and 7 in the small build, which
-leaves 2 and 1 cycles of the 48-cycle target. A stage added on this path
-must be paid for by a stage removed elsewhere on it.
+one packet leave the collector one a cycle, the results of candidates that
+read records share the reorder write with those that resolve at once, and
+release drains the matches of a candidate one pair a cycle. The tracker
+writes a finished entry's result ahead of queued immediate results, which
+belong to younger candidates as a rule, and lets the queue go first once it
+holds four results or its head has waited four cycles. The rate match adds at
+most the output allowance to a packet's latency (interface specification,
+section Rate match). A stage added on this path must be paid for by a stage
+removed elsewhere on it.
 
 Budgets
 =======
@@ -368,7 +381,12 @@ Long-signature mix          16,368 signatures over the seven classes of 3
                             per probe and one candidate per beat, which the
                             collector cannot sustain
 Output overhead             One header beat per packet, 1 in 146 beats at the
-                            mean packet of 4,640 bytes, paid by the rate match
+                            mean packet of 4,640 bytes, paid by the rate match.
+                            A charge that is repaid before its settlement costs
+                            the largest report, 3 beats in the large build and
+                            10 in the small, which a DRAM read ahead of the
+                            report makes likely, so the allowance is raised
+                            while a record fill is in flight
 History buffer              Largest packet (288 beats) plus 400 cycles of
                             verification delay is about 700 of 2,048 beats;
                             small build 1,552 of 4,096
@@ -378,8 +396,10 @@ Fills in flight             32 (16 in the small build), so 32 / 250 = 0.13
 Latency                     Pipeline sum: ingress 4, window 1, hash 2, Bloom
                             array 4, collector 5, tracker 3, release 8, about
                             27 cycles for a packet's last beat with no
-                            candidate, leaving the rest of 48 for candidates
-                            queued in the last beats
+                            candidate. A packet with one candidate sends its
+                            first report beat after 37 cycles, and the output
+                            allowance (2 beats large, 1 small) and the
+                            candidate queue share the rest of 48
 Adversarial rate            One candidate a cycle through the collector and
                             tracker, two record lanes per candidate
 Keyed hashes                Both families hash every window. 2 families x 32

@@ -198,3 +198,37 @@ DR-32  A segment accepted within four cycles of     serious  The same input wait
        the context, and the segments it overtook                                                            random_reordering
        then lost their carry
 ====== ============================================ ======== ============================================== ============================
+
+Output Allowance
+================
+
+The revised rate match (the rate match section of the interface
+specification) was reviewed once before design work, by a reviewer who read
+the requirements and the whole plan and looked for faults in ordinary
+operation, at the limits and against the budgets. Rows DR-33 and DR-36 are
+its findings on the rate match. Row DR-39 was found later by the all-hit
+latency test at 20 seeds and was fixed in the design and the specification
+before the release. Rows DR-34, DR-35, DR-37 and DR-38 concern parity and
+background scrub, which is not built yet.
+
+====== ============================================ ======== ============================================== ============================
+ID     Failing case                                 Severity Fix                                            Covered by
+====== ============================================ ======== ============================================== ============================
+DR-33  Packet P with 16 queued candidates leaves    serious  The allowance is a term of the latency bound,  top_rate_match and
+       at 48 cycles. One-beat Q, accepted the next           so pipeline, candidate queue and allowance     top_rate_match_large
+       cycle because P's charge is within an                 stay within 48 cycles. A charge is repaid      (queue_then_one_beat),
+       allowance equal to the queue's slack, leaves          only by a cycle without an accepted beat, and  latency sweeps at 20 seeds
+       at 49, and a charge cleared when the report           is lowered early only for a packet with no
+       leaves lets the output fall one beat further          candidate
+       behind per packet
+DR-36  One-beat packets A and B each have 16        serious  The specification states the condition on     top_rate_match and
+       candidates. B's candidates queue behind A's,          the candidates of every packet not yet         top_rate_match_large
+       and B's report leaves about 63 cycles after           collected when a packet's last beat is         (condition_limit)
+       it enters, though each packet alone is                accepted, together with the packet's own
+       within 16 candidates                                  report
+DR-39  A lowering or settlement of a charge that    serious  Charges are kept per packet in tag order and   rate match checker
+       given-up cycles had already repaid gave               repaid oldest first. A lowering or settlement  (debt_is_unpaid_sum),
+       those cycles back to later packets, so a              gives back only the unpaid part of its own     top_reassembly_figures
+       one-beat packet behind a packet with five             packet's charge                                latency_hit (seed of the
+       matches left at 49 cycles (small build)                                                              former miss)
+====== ============================================ ======== ============================================== ============================

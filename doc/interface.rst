@@ -277,8 +277,9 @@ fourth cycle after its last beat is accepted), ``s_axis_tready`` is low at
 packet boundaries, so no segment is
 accepted between the trigger of a release and its decision. A flush by
 timeout or by turning reassembly off can still meet a segment that has been
-accepted and not yet decided, and the input withholds at least two cycles
-after every last beat (see Timing), so at most one such segment exists. It
+accepted and not yet decided, and while reassembly is active the input
+withholds at least two cycles after every last beat (see Timing, Rate
+match), so at most one such segment exists. It
 joins the flush when it belongs to the flushed flow. The reserve is
 therefore one largest packet of lines and one descriptor, and a segment is
 held only while, before it is taken, at least two largest packets of lines
@@ -868,7 +869,7 @@ Offset  Name               Access Reset        Fields
                                                (low word) and 0x284 + 8d (high)
 ======= ================== ====== ============ ========================================
 
-VERSION reads 0x0102 in release 1.2. A write to CTRL takes effect in the
+VERSION reads 0x0103 in release 1.3. A write to CTRL takes effect in the
 cycle after it is accepted, and clearing REASSEMBLY flushes every hole
 entry. Lines in use count the lines of held segments and those charged to
 a segment being received. STATUS shows the engine waiting while a
@@ -1052,12 +1053,87 @@ ADD cost                            32 engine cycles at most once the
                                     descriptor is fetched
 =================================== ============================================
 
-The input withholds ``s_axis_tready`` for one cycle per report header beat
-plus one when it accepts a packet's last beat, and one more cycle for every
-further report beat sent, so the output keeps up with the input and drains a
-backlog.
-Released segments are withheld in the same way. For a released segment the
-latency runs from the cycle its last beat enters the scanner.
+For a released segment the latency runs from the cycle its last beat enters
+the scanner.
+
+Rate match
+----------
+
+The output carries a report after every packet, so the input gives up cycles
+to make room for report beats. When a packet's last beat is accepted, the
+packet is charged the largest report it can have. The charge is lowered to
+the header beats when the packet raises no candidate, and it is settled to
+the real size of the report when the report is built. A segment diverted to
+the reassembly buffer gives its charge back and is charged again when it is
+released. A charge is repaid only by a cycle in which the input accepts no
+beat, and such a cycle repays the oldest unpaid charge. A lowering or a
+settlement reduces only the unpaid part of its own packet's charge. The table
+gives the figures of each build.
+
+=================================== ======== ======== ========
+Figure                              Large    Small    Layout
+=================================== ======== ======== ========
+Report header beats ``H``           1        2        4
+Largest report beats ``M``          3        10       20
+Output allowance ``A``              2        1        4
+Allowance while a fill is in flight 14       41       12
+Spacing after a last beat           1        2        4
+Spacing while reassembly is active  2        2        4
+=================================== ======== ======== ========
+
+While a record fill is in flight the allowance is ``A + 4M``, limited in the
+layout build by its 16 packet tags. A packet accepted then is behind the
+packet that waits for the fill, because reports leave in order, so its
+latency is governed by the figure with DRAM reads, which leaves room for
+these beats. Reports are built late behind a fill, so without the larger
+allowance every charge would be repaid in full before its settlement
+arrives.
+
+``s_axis_tready`` is low while the unpaid charges exceed the output
+allowance, and for the spacing after every accepted last beat, released
+segments included. The longer spacing applies while reassembly is on, in the
+four cycles after it is turned off, while a release is pending and after a
+released segment, because the hold decision and the release reader rely on a
+packet boundary of two cycles (see TCP Reassembly). In every build the
+spacing is at least the header beats, which the flow context forwarding
+relies on.
+
+The allowance bounds what the rate match adds to the all-hit latency. When a
+packet's last beat is accepted the unpaid charges are at most ``A``, and every
+charge is at least the report it pays for, so at most ``A`` report beats of
+earlier packets are still owed an output cycle. The packet therefore leaves at
+most ``A`` cycles later than it would with an output that owes nothing, and
+the rest of its latency comes from the hit path and the candidate queue.
+
+A packet whose last beat raises one candidate, with nothing else in the block,
+sends the first beat of its report 37 cycles after its last beat is accepted,
+in both the large and the small build, and each further report beat takes
+one cycle. Let ``C`` be the candidates of the packet and of the earlier
+packets whose candidates are still being verified when its last beat is
+accepted, where a candidate that brings more than two matches counts once for
+each pair of matches, and let ``R`` be the report beats of the same packets.
+The collector passes on one candidate a cycle. A candidate that resolves
+without a record read shares the reorder write with the results of the
+others and can delay one of them by a cycle, and release drains the matches
+of a candidate one pair a cycle behind its tracker entry, so each candidate
+or pair beyond the first adds at most two cycles. The reports of those
+packets leave before the packet's own, and other reports owe at most ``A``
+beats, so the latency is at most ``37 + 2(C - 1) + (R - 1) + A = 34 + 2C + R
++ A`` cycles. The figure of 48 cycles therefore holds for all-hit traffic in
+which every packet meets the condition below.
+
+=================================== ======== ========
+Condition at each last beat         Large    Small
+=================================== ======== ========
+``2C + R`` at most                  12       13
+=================================== ======== ========
+
+Every earlier packet that raised a candidate and whose report has not left
+when the packet's last beat is accepted may be counted, which includes the
+packets still being verified. The condition is a bound, and it is far narrower than the latency workload of
+the architecture document, whose longer packets can carry seven or more
+candidates in two beats. That workload is measured directly at 20 seeds (see
+the known issues). The layout build is not timed.
 
 Every candidate takes a reorder entry when it is raised, and so does the end
 of a packet whose last beat raises none. Entries are released in the order

@@ -69,6 +69,8 @@ First draw                                            1 to 27     25
 ``collector:1:collector``                             32          1
 ``--since`` 1.0: hash 2, bloom 2, command 4, regs 2    33 to 42    10
 ``--since`` 1.1: reassembly 6, ingress 4, regs 2       43 to 53    11
+``--since`` 1.2: ingress 6, collector 2, release 2      54 to 63    10
+``--since`` the rate match: tracker 2                   64 to 65    2
 ===================================================== =========== ============
 
 The register count of the 1.1 draw gave one row, not two. The five lines of
@@ -110,8 +112,17 @@ place. Row 7 left it when the keyed hash unit repeated its line
 (``for (int position = 0; position < BEAT_BYTES; position++) begin``) within
 the distance at which the runner looks for a moved line, so the runner can no
 longer tell which copy the row names. Its equivalence proof left with it.
-Rows 33 to 42 were drawn on the lines added for hash-seed rotation, and rows
-43 to 53 on the lines added for TCP reassembly.
+Rows 33 to 42 were drawn on the lines added for hash-seed rotation, rows
+43 to 53 on the lines added for TCP reassembly, and rows 54 to 65 on the lines
+of the output allowance (the rate match, the collector's lowering, the
+settlement in egress and the tracker's write order).
+
+The rows of the ingress, collector, release and tracker units (1, 3, 4, 12,
+17 to 19, 22 to 24, 32, 49 to 52 and 54 to 65) were run again with
+``python3 scripts/mutants.py run --jobs 3 ingress collector release tracker``
+on the release 1.3 sources, with rows 55, 58 and 64 counted as proved. All
+were killed except row 57, which survived and was then proved equivalent in
+the small build (below).
 
 The latest ``make mutants`` run, in a continuous integration run of a clean
 clone on 8 cores, covered the 49 rows that the table now holds: 43 killed, 4
@@ -183,6 +194,19 @@ Id   Test       Line                                      Outcome
 51   ingress    ``front/dmsn_ingress.sv:675``             Killed
 52   ingress    ``front/dmsn_flow_context.sv:411``        Killed
 53   regs       ``control/dmsn_regs.sv:288``              Killed
+54   ingress    ``front/dmsn_rate_match.sv:136``          Killed
+55   ingress    ``front/dmsn_rate_match.sv:155``          Equivalent, proved
+56   ingress    ``front/dmsn_rate_match.sv:139``          Killed
+57   ingress    ``front/dmsn_ingress.sv:271``             Equivalent in the small build,
+                                                          proved
+58   ingress    ``front/dmsn_rate_match.sv:92``           Equivalent, proved
+59   ingress    ``front/dmsn_rate_match.sv:173``          Killed
+60   collector  ``front/dmsn_collector.sv:253``           Killed
+61   collector  ``front/dmsn_collector.sv:249``           Killed
+62   release    ``back/dmsn_egress.sv:560``               Killed
+63   release    ``back/dmsn_egress.sv:567``               Killed
+64   tracker    ``back/dmsn_tracker_entries.sv:430``      Equivalent, proved
+65   tracker    ``back/dmsn_tracker_entries.sv:445``      Killed
 ==== ========== ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
@@ -240,10 +264,17 @@ gives the proofs, run with 8 eqy jobs.
 
 ==== ================= ============================ ========== ====== ==========
 Id   Module            Configuration                Partitions Result Time
-==== ================= ============================ ========== ====== ==========
-6    ``dmsn_window``   ``formal/mutants/m6.eqy``    141        PASS   9 s
-15   ``dmsn_history``  ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
-==== ================= ============================ ========== ====== ==========
+==== ================== ============================ ========== ====== ==========
+6    ``dmsn_window``    ``formal/mutants/m6.eqy``    141        PASS   9 s
+15   ``dmsn_history``   ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
+55   ``dmsn_rate_match``  ``formal/mutants/m55.eqy`` --         PASS   under 1 min
+58   ``dmsn_rate_match``  ``formal/mutants/m58.eqy`` --         PASS   under 1 min
+==== ================== ============================ ========== ====== ==========
+
+Mutants 55 and 58 turn a ``>`` into ``>=`` in front of a subtraction whose
+result is then zero in the equal case either way (the saturated unpaid total
+and the unpaid part of one charge), so the partitioned eqy run proves them
+from any state.
 
 Mutants 47 and 48 change a reset value in ``dmsn_reassembly``. Mutant 47
 resets ``found_s2``, the stage-2 flag of the flow lookup, to 1, and mutant 48
@@ -275,14 +306,29 @@ sees a request. ``prove.py`` runs a row's ``.sby`` job when the row has no
 
   python3 formal/mutants/prove.py 47 48
 
+Mutants 57 and 64 change the direction of a counter that is read only by
+one compare. Mutant 64 counts the tracker's immediate-queue wait down from
+zero (0, 7, 6, 5, 4) where the original counts up (0, 1, 2, 3, 4), and both
+meet the limit of four after four cycles. Mutant 57 counts ingress's packet
+gap up (2, 3, 0) where the original counts down (2, 1, 0). In the small
+build, which the row's test runs, both spacings are two cycles, so it is
+equivalent there. In the large build a spacing of one cycle becomes three
+with the mutant. Each is proved from reset by a SymbiYosys job against a
+ghost copy of the original count (``formal/mutants/wait_ghost.sv`` and
+``gap_ghost.sv``), which asserts that the mutated count is always the
+original one mapped as above. Each job fails on the unmutated file, which
+shows that it checks the count.
+
 The table gives these proofs.
 
-==== ==================== ============================ ========== ======
-Id   Module               Configuration                Result     Time
-==== ==================== ============================ ========== ======
-47   ``dmsn_reassembly``  ``formal/mutants/m47.sby``   PASS       1 s
-48   ``dmsn_reassembly``  ``formal/mutants/m48.sby``   PASS       1 s
-==== ==================== ============================ ========== ======
+==== ======================= ============================ ========== ======
+Id   Module                  Configuration                Result     Time
+==== ======================= ============================ ========== ======
+47   ``dmsn_reassembly``     ``formal/mutants/m47.sby``   PASS       1 s
+48   ``dmsn_reassembly``     ``formal/mutants/m48.sby``   PASS       1 s
+57   ``dmsn_ingress`` small  ``formal/mutants/m57.sby``   PASS       under 1 min
+64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``  PASS       under 1 min
+==== ======================= ============================ ========== ======
 
 Waivers
 =======
@@ -326,6 +372,8 @@ File                                Contents
 ``formal/mutants/mN.eqy``           Gold and gate reads and strategies of mutant N
 ``formal/mutants/mN.sby``           Proof job of mutant N, a changed reset value
 ``formal/mutants/after_reset.sv``   Reassembly outputs after reset, used by the
-                                    ``.sby`` jobs
+                                    ``.sby`` jobs of rows 47 and 48
+``formal/mutants/wait_ghost.sv``    Original wait count of row 64
+``formal/mutants/gap_ghost.sv``     Original gap count of row 57
 ``dv/unit/hash/test_hash.py``       Hash test, including ``idle_after_reset``
 =================================== ====================================================

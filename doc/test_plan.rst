@@ -61,8 +61,25 @@ Input held for collector credits            ingress (credit_and_tag_limits),    
                                             top_figures, top_random
 Input held for the last free tag            ingress (credit_and_tag_limits)              ``tags_exhausted``
 Input held for history lines                ingress (history_full_first_beat)            ``history_full``
-Rate match after a packet and per report    ingress, top_figures                         ``rate_match_hold``
-beat
+Report charges over the allowance hold the  ingress (report_charges), top_figures,       ``rate_match_hold``,
+input, a charge within it does not          top_rate_match, top_rate_match_large         ``rate_match_within_allowance``,
+                                                                                         ``accept_with_unpaid``
+Charge lowered for a packet without         ingress (report_charges), collector,         ``rate_match_lowered``,
+candidates, settled from the built report   release, top_rate_match (settle_up)          ``rate_match_settled``,
+                                                                                         ``lowered_at_head``,
+                                                                                         ``settled_at_head``,
+                                                                                         ``rate_match_settle_meets_lower``
+Lowering or settlement after the charge     ingress (report_charges)                     ``lowered_after_paid``,
+was repaid gives nothing back                                                            ``settled_after_paid``
+Charges pending until stage 3, two at once  ingress_large (report_charges),              ``pending_repaid``, ``two_pending``
+in the large build, a diverted segment's    top_reassembly_limits
+charge dropped
+Spacing after a last beat, two cycles while ingress (report_charges), top_reassembly    --
+reassembly is active
+All-hit latency of the latency workload at  top_rate_match, top_rate_match_large         --
+20 seeds, a candidate burst and a one-beat  (latency_sweep, burst_then_short,
+packet, the largest reports the condition   short_reports)
+allows
 =========================================== ============================================ ===========================================
 
 Flow Context
@@ -481,7 +498,7 @@ The table covers the register file (specification section 10).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Reset values, access types and strobes      regs (reset_values, read_write_and_strobes)  --
-VERSION reads 0x0102 and ignores whole-word top_registers (version_register)             --
+VERSION reads 0x0103 and ignores whole-word top_registers (version_register)             --
 and single-byte writes, which are answered
 OKAY
 Unmapped address answered with SLVERR       regs (unmapped_slverr)                       ``read_slverr``, ``write_slverr``
@@ -557,7 +574,18 @@ Checker                     Cover point                                   Hit wh
 \                           ``collector_backpressure``                    ``tvalid`` is high with no collector credit left
 \                           ``tags_exhausted``                            A first beat waits with no free tag
 \                           ``history_full``                              A first beat waits with fewer than two free lines
-\                           ``rate_match_hold``                           ``tvalid`` is high while the rate match holds the input
+\                           ``rate_match_hold``                           A first beat waits while unpaid charges exceed the allowance
+\                           ``rate_match_within_allowance``               A last beat is accepted with unpaid charges at the allowance
+\                           ``rate_match_lowered``                        The collector lowers a charge
+\                           ``rate_match_settled``                        Release settles a charge
+\                           ``rate_match_settle_meets_lower``             A lowering and a settlement in one cycle
+``dmsn_rate_match_checker`` ``lowered_at_head``                           A lowering reaches the oldest unpaid charge
+\                           ``lowered_after_paid``                        A lowering finds its charge repaid
+\                           ``settled_at_head``                           A settlement reaches the oldest unpaid charge
+\                           ``settled_after_paid``                        A settlement finds its charge repaid
+\                           ``two_pending``                               Two charges wait for stage 3
+\                           ``pending_repaid``                            A charge leaves stage 3 partly repaid
+\                           ``accept_with_unpaid``                        A last beat is accepted with charges unpaid
 ``dmsn_collector_checker``  ``reorder_full``                              Every reorder slot is held
 \                           ``tracker_backpressure``                      A candidate waits on the tracker
 \                           ``end_mark``                                  A bare end mark is sent
