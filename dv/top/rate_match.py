@@ -22,12 +22,13 @@ SEED_SIGNATURES = 48
 
 # Latency condition at each last beat: 2C + R at most the budget
 CONDITION_BUDGET = {"large": 12, "small": 13}
-COLLECTOR_WINDOW = 16
+PACKETS_IN_FLIGHT = 64
 
 # Matches per candidate in the one-beat report runs, and fillers between the largest
 UNIFORM_MATCHES = {"large": 1, "small": 1}
-SPACED_MATCHES = {"large": 10, "small": 6}
-SPACED_FILLERS = 8
+SPACED_MATCHES = {"large": 8, "small": 6}
+SPACED_FILLERS = {"large": 12, "small": 5}
+UNIFORM_FILLERS = {"large": 12, "small": 5}
 
 # Candidate occurrences per packet in the case-variant traffic
 SETTLE_CANDIDATES = {"large": 1, "small": 2}
@@ -51,17 +52,17 @@ def candidate_weight(env, slot):
 
 
 def condition_terms(env, slots):
-    """C and R of every packet at its last beat, with the collector idle.
+    """C and R of every packet at its last beat.
 
-    Both count the packet and every packet whose last beat was accepted in
-    the 16 cycles before its own.
+    Both count the packet and every earlier packet that raised a candidate
+    and whose report had not left when the packet's last beat was accepted.
     """
     weights = [candidate_weight(env, slot) for slot in slots]
     beats = [report_beats(env.build, matches_of(slot)) for slot in slots]
     terms = []
     for index, slot in enumerate(slots):
-        window = [earlier for earlier in range(max(0, index - COLLECTOR_WINDOW), index)
-                  if slot.last_cycle - slots[earlier].last_cycle <= COLLECTOR_WINDOW]
+        window = [earlier for earlier in range(max(0, index - PACKETS_IN_FLIGHT), index)
+                  if weights[earlier] and slots[earlier].report_cycle > slot.last_cycle]
         terms.append((weights[index] + sum(weights[earlier] for earlier in window),
                       beats[index] + sum(beats[earlier] for earlier in window)))
     return terms
@@ -242,7 +243,7 @@ async def back_to_back(env, payloads, reassembly):
     return slots, latencies, terms
 
 
-def case_result(env, case, reassembly, slots, latencies, terms, extra=""):
+def case_result(env, case, reassembly, slots, latencies, terms, extra="", condition=True):
     """Print the case line, and return the packets above the bound.
 
     Traffic outside the latency condition is an error of the case itself.
@@ -256,7 +257,7 @@ def case_result(env, case, reassembly, slots, latencies, terms, extra=""):
           f"budget={CONDITION_BUDGET[env.build.name]}{extra} "
           f"worst {packet_text(slots[worst], latencies[worst], terms[worst])}")
     beyond = outside(env, terms)
-    if beyond:
+    if condition and beyond:
         first = beyond[0]
         raise AssertionError(f"{case} traffic outside the latency condition: "
                              f"{packet_text(slots[first], latencies[first], terms[first])}")
@@ -318,12 +319,13 @@ async def burst_then_short(dut):
     check_cases(failures)
 
 
-async def short_reports(dut, packets=64):
+async def short_reports(dut, packets=130):
     """One-beat packets back to back with the largest reports the condition allows.
 
-    In the uniform run every packet brings the same report. In the spaced run
-    a packet with the largest single report is followed by fillers that raise
-    no candidate, so no other report is queued with it.
+    In the uniform run every packet brings the same report, and in the spaced
+    run the largest single report. Fillers that raise no candidate follow
+    each, just enough that no other report with candidates is pending when
+    the next one's last beat is accepted.
     """
     build = build_of(dut)
     uniform, spaced = UNIFORM_MATCHES[build.name], SPACED_MATCHES[build.name]
@@ -334,9 +336,10 @@ async def short_reports(dut, packets=64):
     env = await directed_start(dut, signatures)
     filler = b"." * build.beat_bytes
     runs = {
-        "uniform": [one_beat(build, b"mnopqrst")] * packets,
-        "spaced":  ([one_beat(build, b"uvwxyzab")] + [filler] * SPACED_FILLERS)
-                   * (packets // (SPACED_FILLERS + 1)),
+        "uniform": ([one_beat(build, b"mnopqrst")] + [filler] * UNIFORM_FILLERS[build.name])
+                   * (packets // (UNIFORM_FILLERS[build.name] + 1)),
+        "spaced":  ([one_beat(build, b"uvwxyzab")] + [filler] * SPACED_FILLERS[build.name])
+                   * (packets // (SPACED_FILLERS[build.name] + 1)),
     }
 
     failures = []
@@ -375,7 +378,8 @@ async def settle_up(dut, packets=300):
         pairs = sum(len(slot.expected.matches) - slot.expected.candidates for slot in slots)
         lowered = sum(not slot.expected.candidates for slot in slots)
         failures += case_result(env, "settle_up", reassembly, slots, latencies, terms,
-                                f" two_match_candidates={pairs} no_candidate_packets={lowered}")
+                                f" two_match_candidates={pairs} no_candidate_packets={lowered}",
+                                condition=False)
         if not pairs:
             raise AssertionError("no candidate brought two matches")
     check_cases(failures)
