@@ -25,10 +25,12 @@ because abc ``pdr`` does not close them in the time a task may take and the
 invariants that k-induction needs have not been written (section Limits).
 
 The 12 reassembly properties are bounded, at 22 to 30 cycles from reset
-depending on the task. Their induction needs invariants over the linked
-lists of lines and descriptors held in the buffer's RAMs, which have not been
-written, and the bounds do not reach a line taken back from the free line
-list (section Limits).
+depending on the task. No line or descriptor is freed and taken again within
+these bounds. The free lists hand out every never-used index before a
+returned one, so the first reused line cannot come before cycle 360, far
+beyond the depth a task can check. A proof by k-induction with strengthening
+invariants was tried and did not end in the time a task may take, so no
+reassembly property is proved for every depth (section Limits).
 
 Files
 =====
@@ -652,20 +654,63 @@ The reassembly properties are bounded, and nothing is claimed beyond their
 depths (24 cycles for ownership and counts, 22 for order, 30 for reserve).
 The time per cycle grows steeply past about 20 cycles in every task (the
 order task took 51 s to check cycle 21 and 132 s to reach cycle 23), which
-sets the depths. The free lists hand out never-used indexes before returned
-ones, so the first line taken back from the returned list needs 64 lines
-opened, far beyond any bound. Within the bounds the returned lists only fill,
-and the take terms never see a reused line or descriptor. The cover task
-first takes a returned descriptor in cycle 45. A join or refuse-join with
+sets the depths. Within the bounds the returned lists only fill, and the
+take terms never see a reused line or descriptor. A join or refuse-join with
 fewer than 32 lines free needs more than 16 lines held, so
 ``reassembly_join_room`` is checked only with ample room.
 
-A proof by k-induction needs invariants that give every owned line and
-descriptor its place: the segment and position of each line along the line
-links, the descriptor chain of each entry from its first to its last
-descriptor, the free list queues without repeats, the segment being written
-with its reservation, and the reader's fetch, segment queue, walk and output
-queue. These invariants have not been written.
+A deeper bounded run cannot close this gap, whatever the harness allows.
+The cover task first takes a returned descriptor in cycle 45, at the ninth
+hold. A returned line is first taken by the 65th line opened, and a line
+opens only at a stored beat that starts a line, so one-beat segments open
+lines fastest. At most 8 descriptors are in use, so at least 57 segments
+have been read out before the 65th hold, and every released beat is taken
+at S0 before the next port first beat is accepted. At least 121 last beats
+(64 port and 57 released) therefore pass S0 first, each followed by a
+withhold of two cycles, and the first reused line opens no earlier than
+cycle 360. Shorter segments or a short ``HOLD_LIMIT`` do not change this
+figure, and the layout build fixes the 64 lines.
+
+A proof by k-induction was tried with invariants in a copy of the harness,
+in seven groups. The table lists them.
+
+===================== ============================================================
+Group                 Statement
+===================== ============================================================
+Ingress model         First and last flags along S1 to S4, the withhold after a
+                      last beat, the decision wait of a found first beat, and the
+                      open segment against the model's divert flag
+Segment               The reservation of the open segment, its byte count against
+                      its line count and beat index, and its first and newest line
+Episode               Lines and descriptors of holding entries are at most 48 and
+                      7, and at most one join or refuse-join is taken while a
+                      release is pending
+Free lists            In each list the never-used range, the returned queue
+                      without repeats, the head and the owned indexes make up
+                      every index once, and the counts agree
+Reader                Every output beat, the landing beat, the walk, the segment
+                      queue and the fetch hold the next segments of the entry in
+                      list order, and only descriptors from the walk on are owned
+Lines                 Every owned line has one segment and place, links to the
+                      next place, and lies within its segment's length
+Descriptors           Every valid entry's list runs from its first to its last
+                      descriptor along the links, with its count of segments
+===================== ============================================================
+
+Each group was checked in a task of its own, with the other groups assumed
+in the cycle before the step. With Bitwuzla, the induction step of all
+groups in one task and that of the reader group were still running when the
+limit of 600 s was reached, and so was that of the lines group run without
+the solver's check of the assumptions. The lines group with Yices and the
+reader group with only the lines and descriptor groups assumed were stopped
+after 6 and 5 minutes without a result. The ingress group with no other
+group assumed gave a counterexample to induction within about a minute, so
+the time goes into the assumed state, which places 64 lines across the free
+list, the line links and the descriptor lists. Asserted from reset in a
+bounded run, all groups held through cycle 16, which took about 13 minutes.
+The invariants are not part of ``make formal``. A form stated for one free
+line and one free descriptor, instead of for all of them, may close the
+proof.
 
 The reassembly harness leaves out the hold window, the sequence compare and
 the flow lookup. Any segment may be held, joined, refused or scanned within
