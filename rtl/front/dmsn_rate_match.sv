@@ -16,8 +16,10 @@ module dmsn_rate_match
     input logic last_s3_valid,
     input logic last_s3_divert,
 
-    // Lowered and settled charges
+    // Record fills in flight
     input logic                          cache_ingress_fill_pending,
+
+    // Lowered and settled charges
     input logic                          collector_ingress_lower,
     input tag_t                          collector_ingress_lower_tag,
     input logic                          release_ingress_settle_valid,
