@@ -708,9 +708,18 @@ group assumed gave a counterexample to induction within about a minute, so
 the time goes into the assumed state, which places 64 lines across the free
 list, the line links and the descriptor lists. Asserted from reset in a
 bounded run, all groups held through cycle 16, which took about 13 minutes.
-The invariants are not part of ``make formal``. A form stated for one free
-line and one free descriptor, instead of for all of them, may close the
-proof.
+The invariants are not part of ``make formal``.
+
+A second form stated the free line list and line link invariants for one
+free line and one free pair of lines, held in flops without reset, and took
+them in the cycle before the step at the lines the step touches (the head,
+the line taken, the walk line, the next line and the first and newest line
+of the open segment). With Bitwuzla the induction steps of the free list,
+lines, reader and descriptor groups then passed in 197, 76, 135 and 219 s,
+but the ingress group failed in its episode term after 299 s, because the
+count of lines held by holding entries still ranges over all 64 lines. The
+property tasks were not run to an end on this form, so it is not part of
+``make formal`` and every reassembly property stays bounded.
 
 The reassembly harness leaves out the hold window, the sequence compare and
 the flow lookup. Any segment may be held, joined, refused or scanned within
