@@ -87,9 +87,9 @@ DR-17  Twenty signatures sharing their last 16      serious  Overflow records li
        CHAIN_LIMIT they were never compared
 DR-18  Continuous one-beat packets with no          serious  The input withholds the header beats when it   top_figures latency_hit and
        candidates: ingress charged for a report              accepts a packet's last beat and charges only  top_figures_large
-       only when it was sent, about 32 cycles                the further report beats later
-       later, so 32 packets queued and each took
-       about 63 cycles
+       only when it was sent, about 32 cycles                the further report beats later. Since DR-33
+       later, so 32 packets queued and each took             the largest report is charged at the last
+       about 63 cycles                                       beat and the header beats are the spacing
 ====== ============================================ ======== ============================================== ============================
 
 The plan left the exact report packing, the handling of input protocol faults

@@ -12,24 +12,7 @@ make target that measured it, and named in ``dv/known_failing.txt`` so that
 ``make test`` and ``make coverage`` report it without failing. The table
 lists them.
 
-=============================================== ==============================================
-Test case                                       Detail
-=============================================== ==============================================
-test_reassembly_figures.latency_hit,            The all-hit latency target of 48 cycles is
-test_reassembly_figures_large.latency_hit       missed on the release 1.1 latency workload with
-                                                another seed: 50 cycles in the small build and
-                                                49 in the large, with reassembly on or off and
-                                                also on the release 1.1 sources. A one-beat
-                                                packet right behind a packet with five matches
-                                                waits for that packet's further report beats,
-                                                which the rate match charges only when they
-                                                are sent. The figure of the original seed is
-                                                unchanged (47 and 46), and the same packets as
-                                                in-order stream segments give 46 in both
-                                                builds. No RTL change was tried for it in this
-                                                release (``make test-top_reassembly_figures``,
-                                                ``make test-top_reassembly_figures_large``)
-=============================================== ==============================================
+No registered test case fails, so ``dv/known_failing.txt`` names none.
 
 Weaknesses
 ==========
@@ -40,13 +23,26 @@ design, which no test shows as a failure.
 =============================================== ==============================================
 Weakness                                        Detail
 =============================================== ==============================================
-Latency margin                                  The all-hit latency figure is 47 cycles
-                                                (small build) and 46 (large) against 48 on the
-                                                release workload, and another seed of it misses
-                                                the target (see the table above), so one more
-                                                pipeline stage on the candidate path would miss
-                                                it outright (``make test-top_figures``,
-                                                ``make test-top_figures_large``)
+Latency condition                               The specification bounds the all-hit latency
+                                                by ``34 + 2C + R + A`` and states the 48-cycle
+                                                figure for traffic with ``2C + R`` of at most
+                                                12 (large) and 13 (small) at every last beat.
+                                                The bound counts two cycles for every candidate
+                                                and pair of matches beyond the first, which the
+                                                directed cases reach, so it is far narrower than
+                                                the latency workload of the architecture
+                                                document, whose packets reach ``2C + R`` of 20
+                                                and more. That workload is measured directly:
+                                                at 20 seeds in packet and stream form it stays
+                                                within 48 cycles in both builds
+                                                (``make test-top_rate_match``,
+                                                ``make test-top_rate_match_large``,
+                                                ``make test-top_rate_match_stream_large``), but
+                                                no derivation covers it
+Latency margin                                  The worst packet of the latency workload at 20
+                                                seeds takes 47 cycles in the small build and 48
+                                                in the large, so one more pipeline stage on the
+                                                candidate path would miss the target
 Formal depth                                    The three progress properties are bounded at
                                                 24 cycles from reset, which reaches a reused
                                                 reorder slot only in its last cycles, so their
@@ -56,15 +52,21 @@ Formal depth                                    The three progress properties ar
                                                 k-induction have not been written. The 15
                                                 safety properties are proved for every depth.
                                                 The reassembly buffer's ownership, count,
-                                                order and reserve properties are bounded at
-                                                22 to 30 cycles from reset, because the
-                                                invariants over its RAM chains, free lists
-                                                and reader pipeline have not been written. At
-                                                those depths no line comes back from the
-                                                returned list, no descriptor is reused, and a
-                                                join is checked only with ample room; the
-                                                top-level tests and the bound checker cover
-                                                those cases in simulation (``make formal``,
+                                                order and reserve properties stay bounded at
+                                                22 to 30 cycles from reset, where no line or
+                                                descriptor is reused. A deeper run cannot
+                                                reach a reused line, which needs at least 360
+                                                cycles, and a proof by k-induction with
+                                                invariants over the free lists, line chains,
+                                                descriptor lists and reader was tried and did
+                                                not end in the time a task may take. A second
+                                                form, with the line invariants stated for one
+                                                symbolic line, proved four of its five groups
+                                                and failed the induction step of the ingress
+                                                group, whose count of held lines spans every
+                                                line. The top-level tests and the bound
+                                                checker cover
+                                                reuse in simulation (``make formal``,
                                                 Damson-DPI Formal Verification, section
                                                 Limits)
 Cover points in generate loops                  Verilator counts the instances of a cover
@@ -76,21 +78,21 @@ Empty packets                                   A packet of zero bytes costs one
 Mutant table                                    The first mutant run was made before the table
                                                 was committed
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 7 ps in the
-                                                small build and 21 ps in the layout build on
-                                                one path: the hold window register, the window
-                                                compare and hold decision of ingress S3, and
-                                                the adder of the reassembly buffer's free line
-                                                count (48 cells in the small build). The large
-                                                build meets it by 15 ps (tracker entry pointer
-                                                to the match store read address) and by 17 ps
-                                                on the same reassembly path. No layout of a
-                                                full-size build was run to confirm it
-                                                (``make synth``)
+                                                the layout at the slow corner, by 8 ps in the
+                                                large build (a path inside the record cache)
+                                                and 17 ps in the small build, whose worst path
+                                                runs from the hold window register through the
+                                                hold decision of ingress S3 into the unpaid
+                                                total of the rate match, by the refund of a
+                                                diverted segment's charge. The reassembly
+                                                buffer's free line count, the worst path of
+                                                release 1.2, no longer limits either build. No
+                                                layout of a full-size build was run to confirm
+                                                it (``make synth``)
 Unbuffered paths                                Timed as synthesis writes it, before any buffer
                                                 is added, the netlist misses the clock on nets
-                                                of high fan-out, down to -2,083 ps (small,
-                                                record cache) and -5,845 ps (large, history
+                                                of high fan-out, down to -2,213 ps (small,
+                                                record cache) and -6,720 ps (large, history
                                                 packet-table read to the line RAM read address,
                                                 which drives 32 macros). Layout must build
                                                 buffer trees on them (``make synth``)
@@ -148,28 +150,35 @@ Suffix replay                                   Payload that repeats a loaded cl
                                                 per-group policing of candidate load would
                                                 bound it (``make test-top_attack_large``,
                                                 suffix_replay)
-Large-build line rate margin                    The large build accepts 98.69% of beats on the
-                                                line-rate workload and 98.61% with random keys
-                                                in both banks, under 0.7 points above the
-                                                target. All 262 refused cycles of the 20,000
-                                                measured are withheld for report debt, and
-                                                collector credit, the output, history lines
-                                                and packet tags refuse none. Each of the 132
-                                                packets accepted withholds two cycles, one for
-                                                its report header beat and a fixed one that
-                                                lets a report backlog drain, and the fixed
-                                                cycles alone cost 0.66 points. The fixed cycle
-                                                is kept, because the all-hit latency of
-                                                back-to-back one-beat packets (DR-18) and the
-                                                reassembly hold pipeline (a hole entry made by
-                                                one segment seen by the next, at most one
-                                                undecided segment at a flush) rely on at least
-                                                two cycles between packets. The 99.34% that
-                                                release 1.0 reported for the first figure is
-                                                not reproduced by the release 1.0 sources
-                                                either, which give 98.69%
+Line rate margin                                The large build accepts 98.44% of beats on the
+                                                line-rate workload against 98%. Every refused
+                                                cycle is a packet gap (131, one a packet) or a
+                                                charge over the allowance (180). The workload's
+                                                DRAM reads hold reports back in order, so most
+                                                settlements arrive after their charge was
+                                                repaid in full (3 beats), and the larger
+                                                allowance while a fill is in flight recovers
+                                                only part of it. The small build pays nearly
+                                                its whole charge of 10 beats for every packet
+                                                with candidates, because its allowance is one
+                                                beat, and accepts 98.60%. Both are below the
+                                                release 1.2 figures (98.69% and 99.44%)
                                                 (``make test-top_line_rate_large``,
-                                                ``make test-top_line_rate_keys_large``)
+                                                ``make test-top_figures``, line_rate)
+Rate match cover points                         A lowering or settlement can reach a charge
+                                                behind the oldest unpaid one only while the
+                                                input gives cycles up, because a full charge is
+                                                larger than the allowance. The logic for that
+                                                case is kept, its cover points were dropped as
+                                                unreachable, and no test reaches it
+Miss allowance in the unit test                 The ingress unit test drives no record fill in
+                                                flight, so the larger allowance is exercised by
+                                                the top-level tests alone (cover point
+                                                ``accept_in_miss_allowance``)
+Mutant proofs outside continuous integration    ``make mutants`` counts the rows listed in
+                                                ``MUTANT_EQUIVALENT`` as proved without running
+                                                their proofs. They were run on the release 1.3
+                                                sources with ``formal/mutants/prove.py``
 Clear under a stream of sets                    A background clear yields the write port to
                                                 every filter set. Sets come at most one or two
                                                 per ADD, so a clear ends within a few hundred

@@ -51,6 +51,15 @@ Model                    Configuration                States       Run time
                          entries
 ======================== ============================ ============ ==========
 
+The withhold of the reassembly model is the spacing that the rate match keeps
+after every last beat while reassembly is active, two cycles in every build
+but the layout build (Damson-DPI Interface Specification, section Rate
+match). Charges over the output allowance only withhold more cycles, which
+the model's free choice of when the port offers a segment already covers.
+The three reassembly runs and every switch were run again on the release 1.3
+model, with the state counts above and each switch ending in a
+counterexample.
+
 Update Protocol Model
 =====================
 
