@@ -124,9 +124,18 @@ on the release 1.3 sources, with rows 55, 58 and 64 counted as proved. All
 were killed except row 57, which survived and was then proved equivalent in
 the small build (below).
 
-The latest ``make mutants`` run, in a continuous integration run of a clean
-clone on 8 cores, covered the 49 rows that the table now holds: 43 killed, 4
-proved equivalent and 2 waived. Before that run, and before the release 1.2
+The next run of the whole table, in a continuous integration run of a clean
+clone, reported two rows' lines gone. Row 44's line, the append-room compare
+of the reassembly buffer, was rewritten when the buffer began to sum its next
+counts ahead of the hold decision. Row 29's line
+(``if (!wait_valid_q[entry]) begin``) stands twice in ``dmsn_cache.sv``, five
+lines apart, and the port added for fills in flight moved both, so the runner
+can no longer tell which copy the row names. Both rows left the table, which
+now holds 59 rows: 49 killed, 8 proved equivalent and 2 waived.
+
+The ``make mutants`` run of release 1.2, in a continuous integration run of a
+clean clone on 8 cores, covered the 49 rows that the table then held: 43
+killed, 4 proved equivalent and 2 waived. Before that run, and before the release 1.2
 rows were drawn, the table held 39 rows (35 killed, 2 proved equivalent and 2
 waived). Once the reassembly buffer was
 added, the rows of the reassembly, ingress and register units (1 to 4, 27 and
@@ -169,7 +178,6 @@ Id   Test       Line                                      Outcome
 26   command    ``control/dmsn_command_fetch.sv:200``     Killed
 27   regs       ``control/dmsn_regs.sv:419``              Killed
 28   cache      ``back/dmsn_cache.sv:562``                Killed
-29   cache      ``back/dmsn_cache.sv:340``                Killed
 30   cache      ``back/dmsn_cache.sv:529``                Killed
 31   axi_read   ``control/dmsn_axi_read.sv:132``          Killed
 32   collector  ``front/dmsn_collector.sv:114``           Killed
@@ -184,7 +192,6 @@ Id   Test       Line                                      Outcome
 41   regs       ``control/dmsn_regs.sv:505``              Killed
 42   regs       ``control/dmsn_regs.sv:428``              Killed
 43   reassembly ``front/dmsn_reassembly_reader.sv:188``   Killed
-44   reassembly ``front/dmsn_reassembly.sv:623``          Killed
 45   reassembly ``front/dmsn_reassembly.sv:418``          Killed
 46   reassembly ``front/dmsn_reassembly_reader.sv:300``   Killed
 47   reassembly ``front/dmsn_reassembly.sv:144``          Equivalent, proved
