@@ -110,7 +110,7 @@ report has the form shown below.
 
 ::
 
-  COVERAGE line=99.4% branch=99.5% covers=130/130 target=90%
+  COVERAGE line=99.4% branch=99.5% covers=142/142 target=90%
 
 The run exits non-zero when any of these holds:
 
@@ -160,11 +160,11 @@ Cover points are never excluded.
 Measured Figures
 ================
 
-The figures below were measured by ``make coverage`` in a continuous
-integration run of a clean clone on 8 cores. All 63 registered tests were
-built and run on Verilator from a random start: 34 unit tests and 29
-top-level tests. Every test passed except the two latency cases listed in
-``dv/known_failing.txt``, which failed as listed. No model failed to build.
+The figures below were measured by ``make coverage`` in a clean clone on 8
+cores, run beside the mutant and formal stages of the same continuous
+integration steps. All 66 registered tests were built and run on Verilator
+from a random start: 34 unit tests and 32 top-level tests. Every test passed,
+and ``dv/known_failing.txt`` names none. No model failed to build.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -172,16 +172,16 @@ are 100% for lines and branches except in the units named below it.
 ============ ========= ========
 Figure       Points    Measured
 ============ ========= ========
-Line         688/692   99.4%
-Branch       1112/1118 99.5%
-Cover points 130/130   --
+Line         703/707   99.4%
+Branch       1176/1182 99.5%
+Cover points 142/142   --
 ============ ========= ========
 
 The run ended with the line below and exit status 0.
 
 ::
 
-  COVERAGE line=99.4% branch=99.5% covers=130/130 target=90%
+  COVERAGE line=99.4% branch=99.5% covers=142/142 target=90%
 
 The points not hit are the default arms of case statements in
 ``dmsn_command.sv``, ``dmsn_command_fetch.sv`` and ``dmsn_command_filter.sv``,
@@ -194,5 +194,6 @@ them. They are left in the figures rather than excluded. The exclusions removed 
 points: 10 in ``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
 ``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``.
 
-Built from scratch, the run took 1,556 s. The longest tests were
-top_figures (581 s), top_attack_large (578 s) and top_random (493 s).
+Built from scratch, the run took 4,738 s while it shared the machine with the
+mutant and formal stages. The longest tests were the large-build random
+reordering regression and the rate match sweeps.

@@ -162,9 +162,14 @@ Line rate margin                                The large build accepts 98.44% o
                                                 its whole charge of 10 beats for every packet
                                                 with candidates, because its allowance is one
                                                 beat, and accepts 98.60%. Both are below the
-                                                release 1.2 figures (98.69% and 99.44%)
+                                                release 1.2 figures (98.69% and 99.44%). With
+                                                reassembly on, the two-cycle spacing and the
+                                                charges leave the large build 98.12% of beats
+                                                on in-order segments, and the reordered figures
+                                                fell by about one point in both builds
                                                 (``make test-top_line_rate_large``,
-                                                ``make test-top_figures``, line_rate)
+                                                ``make test-top_figures``, line_rate,
+                                                ``make test-top_reassembly_figures_large``)
 Rate match cover points                         A lowering or settlement can reach a charge
                                                 behind the oldest unpaid one only while the
                                                 input gives cycles up, because a full charge is
@@ -192,16 +197,18 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     A clean clone ran ``.ci/run`` in 62 minutes
-                                                on 8 cores, against an aim of half an hour:
-                                                lint and elab about 3 minutes, mutants about 7,
-                                                formal about 3 and coverage 50. Every
-                                                registered test runs once, in the coverage
-                                                stage on Verilator, and the longest test
-                                                (top_reassembly_random_large) runs for 25
-                                                minutes of it. On a 2-core
-                                                machine the run would exceed the two hours
-                                                that continuous integration allows
+Continuous integration time                     The stages of ``.ci/run`` ran in a clean clone
+                                                on 8 cores: lint and elab in 9 minutes, then,
+                                                side by side after a mutant table fix, mutants
+                                                (3 jobs, 21 minutes), formal (2 jobs, 18
+                                                minutes) and coverage (8 jobs, 79 minutes).
+                                                Run one after another a full run is expected
+                                                near 90 minutes, three times the half-hour aim
+                                                and within the two hours that continuous
+                                                integration allows on this machine. The three
+                                                rate match tests added about 25 minutes of
+                                                test time each. On a 2-core machine the run
+                                                would exceed two hours
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then
                                                 scanned without carry across the loss. The

@@ -102,12 +102,14 @@ run on the small build. The large build runs the line-rate, latency and adversar
 figures, a fixed-seed random regression with errors and resets under traffic
 (`top_random_large`), heavy backpressure and a second seed
 (`top_pressure_large`), the beat-width corner cases (`top_beats_large`) and
-the hash-collision attack (`top_attack_large`). The layout build runs a key
+the hash-collision attack (`top_attack_large`), and the all-hit latency
+workload at 20 seeds runs on both builds (`top_rate_match`,
+`top_rate_match_large`, `top_rate_match_stream_large`). The layout build runs a key
 rotation of both its classes (`top_rotation_layout`). The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
-A clean clone ran `.ci/run` in 62 minutes on 8 cores, against an aim of half an
-hour (see the known issues).
+The stages of `.ci/run` take about an hour and a half on 8 cores, against an
+aim of half an hour (see the known issues).
 
 | Target       | What it does                                                           |
 |--------------|------------------------------------------------------------------------|
@@ -128,38 +130,45 @@ The tools that run each step, with their versions, are listed in
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it, in the
-latest run on this repository. Targets are those of the requirements.
+Every figure below was measured by the test named beside it, whose make
+target runs it on the simulator. The test figures are from the coverage run of
+this release's continuous integration (`.ci/run`), which runs the same tests
+on Verilator, and the rate match figures from runs of their make targets.
+Targets are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-| Beats accepted at line rate, large build | >= 98% | 98.69% | `make test-top_line_rate_large` |
-| Beats accepted at line rate, small build | >= 98% | 99.44% | `make test-top_figures` (line_rate) |
-| Same, DRAM answering out of order in 100 to 400 cycles | >= 98% | 99.48% | `make test-top_figures` (line_rate_out_of_order) |
-| Same, 12,000 signatures of 16 bytes or more, small build | >= 98% | 99.35% | `make test-top_figures` (line_rate_long_signatures) |
-| Same, 12,000 signatures of 16 bytes or more, large build | >= 98% | 98.51% | `make test-top_line_rate_long_large` |
+| Beats accepted at line rate, large build | >= 98% | 98.44% | `make test-top_line_rate_large` |
+| Beats accepted at line rate, small build | >= 98% | 98.60% | `make test-top_figures` (line_rate) |
+| Same, DRAM answering out of order in 100 to 400 cycles | >= 98% | 98.56% | `make test-top_figures` (line_rate_out_of_order) |
+| Same, 12,000 signatures of 16 bytes or more, small build | >= 98% | 98.56% | `make test-top_figures` (line_rate_long_signatures) |
+| Same, 12,000 signatures of 16 bytes or more, large build | >= 98% | 98.83% | `make test-top_line_rate_long_large` |
 | Probe false-positive rate, 2,048 keys per class | 5.75e-4 +- 15% | 5.92e-4 | `make test-filter_accuracy` (false_positive_rate) |
 | Same, random keys in both banks | 5.75e-4 +- 15% | 6.15e-4 | `make test-filter_accuracy` (keyed_false_positive_rate) |
-| Beats accepted at line rate, random keys in both banks, small / large | >= 98% | 99.42% / 98.61% | `make test-top_keys` (line_rate_random_keys), `make test-top_line_rate_keys_large` |
+| Beats accepted at line rate, random keys in both banks, small / large | >= 98% | 98.57% / 98.45% | `make test-top_keys` (line_rate_random_keys), `make test-top_line_rate_keys_large` |
 | Collision payload of classes 12 and 16 under the known key: candidates per beat, beats accepted | port throttled | 2.83, 35.29% | `make test-top_attack_large` (collision_attack) |
-| Same payload after rotation to a random key | >= 98%, normal candidate rate | 0.54, 99.17% | `make test-top_attack_large` (collision_attack) |
+| Same payload after rotation to a random key | >= 98%, normal candidate rate | 0.54, 99.10% | `make test-top_attack_large` (collision_attack) |
 | Suffix-replay payload under a random key (listed weakness) | measured | 29.7, 3.09% | `make test-top_attack_large` (suffix_replay) |
-| Latency, all records cached, small / large | <= 48 cycles | 47 / 46 | `make test-top_figures`, `make test-top_figures_large` |
-| Same workload, another seed, reassembly on (missed, see known issues) | <= 48 cycles | 50 / 49 | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (latency_hit) |
-| Latency, all records cached, in-order stream segments with reassembly on, small / large | <= 48 cycles | 46 / 46 | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (latency_hit_stream) |
-| Beats accepted at line rate with reassembly on, in-order segments, small / large | >= 98% | 99.44% / 98.65% | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (line_rate) |
-| Same, 1% / 5% of segments swapped with their neighbour, small build | recorded | 98.01% / 94.90% (1.45% / 4.75% of beats held) | `make test-top_reassembly_figures` |
-| Same, large build | recorded | 98.21% / 95.71% (0.36% / 2.84% of beats held) | `make test-top_reassembly_figures_reordered_large` |
-| Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 305 / 303 | `make test-top_figures`, `make test-top_figures_large` |
+| Latency, all records cached, small / large | <= 48 cycles | 44 / 43 | `make test-top_figures`, `make test-top_figures_large` |
+| Same workload at 20 seeds, packet and stream form, worst packet, small / large | <= 48 cycles | 47 / 48 | `make test-top_rate_match`, `make test-top_rate_match_large`, `make test-top_rate_match_stream_large` (latency_sweep) |
+| Same workload, the seed that missed in release 1.2, reassembly on, small / large | <= 48 cycles | 44 / 45 | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (latency_hit) |
+| Largest candidate burst of the latency condition, then a one-beat packet, small / large | <= 48 cycles | 43 / 43 | `make test-top_rate_match`, `make test-top_rate_match_large` (burst_then_short) |
+| One-beat packets with the largest reports the condition allows, small / large | <= 48 cycles | 46 / 47 | `make test-top_rate_match`, `make test-top_rate_match_large` (short_reports) |
+| Case-variant pairs, one or two matches a candidate, reports checked, small / large | <= 48 cycles | 41 / 39 | `make test-top_rate_match`, `make test-top_rate_match_large` (settle_up) |
+| Latency, all records cached, in-order stream segments with reassembly on, small / large | <= 48 cycles | 43 / 44 | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (latency_hit_stream) |
+| Beats accepted at line rate with reassembly on, in-order segments, small / large | >= 98% | 98.57% / 98.12% | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (line_rate) |
+| Same, 1% / 5% of segments swapped with their neighbour, small build | recorded | 97.05% / 93.98% (1.46% / 4.79% of beats held) | `make test-top_reassembly_figures` |
+| Same, large build | recorded | 97.63% / 95.31% (0.36% / 2.86% of beats held) | `make test-top_reassembly_figures_reordered_large` |
+| Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 306 / 304 | `make test-top_figures`, `make test-top_figures_large` |
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Engine cycles per ADD; right after a REBUILD; to the class under rebuild | <= 32 | 18 max, 14.5 mean; 16 max; 18 max | `make test-add_cost` |
 | Line and branch coverage | >= 90% | 99.4% / 99.5% | `make coverage` |
-| Cover points of the test plan hit | all | 130 of 130 | `make coverage` |
+| Cover points of the test plan hit | all | 142 of 142 | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 59 rows: 49 killed, 8 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
-| Reassembly buffer properties (ownership, counts, order, reserve) | proved | 12 safety properties bounded at 22 to 30 cycles from reset, not proved for every depth; 9 covers reached | `make formal` |
-| Update protocol, cache pipeline and key rotation models | no error | no error (5.2, 0.2 and 4.0 million states) | `make model` |
-| Reassembly hold pipeline model, withhold 2 and 3, two hole entries | no error | no error (0.39, 0.28 and 0.93 million states); each of its 7 switches ends in a counterexample | `make model` |
+| Reassembly buffer properties (ownership, counts, order, reserve) | proved | 12 safety properties bounded at 22 to 30 cycles from reset, not proved for every depth (two induction attempts did not close, see the known issues); 9 covers reached | `make formal` |
+| Update protocol, cache pipeline and key rotation models | no error | no error (5.2, 0.2 and 4.0 million states), release 1.2 run, not rerun for this release | `make model` |
+| Reassembly hold pipeline model, withhold 2 and 3, two hole entries, rerun with this release's spacing | no error | no error (0.39, 0.28 and 0.93 million states); each of its 7 switches ends in a counterexample | `make model` |
 | Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +15 / +7 ps | `make synth` |
 | Layout build, the six units changed in this release laid out: standard cells, macros, area with macros | none set | 129,553 cells, 52 macros, 29,657 um2 | `make pnr LAYOUT_UNITS="..."` |
 | Nets routed, nets left open | every net routed | 134,400 routed, 0 open | `make pnr` |
