@@ -36,6 +36,7 @@
 #define DMSN_HOLD_WINDOW           0x060u
 #define DMSN_HOLD_LIMIT            0x064u
 #define DMSN_REASSEMBLY_STATUS     0x068u
+#define DMSN_PARITY_LOG            0x06Cu
 #define DMSN_COUNTERS              0x100u
 #define DMSN_KEY_A                 0x200u
 #define DMSN_KEY_B                 0x280u
@@ -49,7 +50,7 @@
 #define DMSN_KEY_HI(bank, d)       ((bank) + 8u * (d) + 4u)
 
 #define DMSN_ID_VALUE              0x444D534Eu
-#define DMSN_VERSION_VALUE         0x00000103u
+#define DMSN_VERSION_VALUE         0x00000104u
 
 /* ========================================================================== */
 /* Register fields                                                            */
@@ -69,7 +70,8 @@
 #define DMSN_CTRL_ENGINE_ENABLE          0x00000004u
 #define DMSN_CTRL_ENGINE_RESTART         0x00000008u
 #define DMSN_CTRL_REASSEMBLY             0x00000010u
-#define DMSN_CTRL_RESET                  0x00000001u
+#define DMSN_CTRL_SCRUB_ENABLE           0x00000020u
+#define DMSN_CTRL_RESET                  0x00000021u
 
 /* STATUS */
 #define DMSN_STATUS_INIT_DONE            0x00000001u
@@ -130,6 +132,44 @@
 #define DMSN_REASSEMBLY_ENTRIES_SHIFT      25u
 #define DMSN_REASSEMBLY_ENTRIES_MASK       0xFE000000u
 
+/* PARITY_LOG: latest parity event, bit 31 written 1 clears VALID and OVERFLOW */
+#define DMSN_PARITY_LOG_LOCATION_SHIFT   0u
+#define DMSN_PARITY_LOG_LOCATION_MASK    0x0000FFFFu
+#define DMSN_PARITY_LOG_KIND_SHIFT       16u
+#define DMSN_PARITY_LOG_KIND_MASK        0x00030000u
+#define DMSN_PARITY_LOG_ARRAY_SHIFT      18u
+#define DMSN_PARITY_LOG_ARRAY_MASK       0x000C0000u
+#define DMSN_PARITY_LOG_OVERFLOW         0x40000000u
+#define DMSN_PARITY_LOG_VALID            0x80000000u
+
+/* PARITY_LOG kind */
+#define DMSN_PARITY_ON_USE               0u
+#define DMSN_PARITY_BY_SCRUB             1u
+#define DMSN_PARITY_HARD                 2u
+#define DMSN_PARITY_ON_SET               3u
+
+/* PARITY_LOG array */
+#define DMSN_PARITY_FILTER               0u
+#define DMSN_PARITY_SHADOW               1u
+#define DMSN_PARITY_CACHE_TAG            2u
+#define DMSN_PARITY_CACHE_DATA           3u
+
+/* PARITY_LOG location of a filter or shadow word */
+#define DMSN_PARITY_FILTER_WORD_SHIFT    0u
+#define DMSN_PARITY_FILTER_WORD_MASK     0x0000007Fu
+#define DMSN_PARITY_FILTER_SEGMENT_SHIFT 7u
+#define DMSN_PARITY_FILTER_SEGMENT_MASK  0x00000380u
+#define DMSN_PARITY_FILTER_FILTER_SHIFT  10u
+#define DMSN_PARITY_FILTER_FILTER_MASK   0x00003C00u
+
+/* PARITY_LOG location of a cache line, the word 0 for a tag entry */
+#define DMSN_PARITY_CACHE_WORD_SHIFT     0u
+#define DMSN_PARITY_CACHE_WORD_MASK      0x0000000Fu
+#define DMSN_PARITY_CACHE_WAY_SHIFT      4u
+#define DMSN_PARITY_CACHE_WAY_MASK       0x00000030u
+#define DMSN_PARITY_CACHE_SET_SHIFT      6u
+#define DMSN_PARITY_CACHE_SET_MASK       0x0000FFC0u
+
 /* ========================================================================== */
 /* Interrupt causes (INT_STATUS and INT_ENABLE bits)                          */
 /* ========================================================================== */
@@ -139,7 +179,9 @@
 #define DMSN_CAUSE_DRAIN_REACHED         0x00000004u
 #define DMSN_CAUSE_PROTOCOL_FAULT        0x00000008u
 #define DMSN_CAUSE_DRAM_ERROR            0x00000010u
-#define DMSN_CAUSES                      5u
+#define DMSN_CAUSE_PARITY_CORRECTED      0x00000020u
+#define DMSN_CAUSE_PARITY_HARD           0x00000040u
+#define DMSN_CAUSES                      7u
 
 /* ========================================================================== */
 /* Counter indexes                                                            */
@@ -169,7 +211,14 @@
 #define DMSN_COUNT_RELEASED_SEGMENTS     21u
 #define DMSN_COUNT_FLUSHED_SEGMENTS      22u
 #define DMSN_COUNT_REFUSED_HOLDS         23u
-#define DMSN_COUNTERS_USED               24u
+#define DMSN_COUNT_PROBE_PARITY          24u
+#define DMSN_COUNT_FILTER_REPAIRS        25u
+#define DMSN_COUNT_FILTER_HARD           26u
+#define DMSN_COUNT_CACHE_TAG_PARITY      27u
+#define DMSN_COUNT_CACHE_DATA_PARITY     28u
+#define DMSN_COUNT_FILTER_SCRUBS         29u
+#define DMSN_COUNT_CACHE_SCRUBS          30u
+#define DMSN_COUNTERS_USED               31u
 
 /* ========================================================================== */
 /* Report header, first 32-bit word                                           */
@@ -233,6 +282,7 @@
 #define DMSN_ERR_REBUILD                 8u
 #define DMSN_ERR_FLAGS                   9u
 #define DMSN_ERR_ROW                     10u
+#define DMSN_ERR_PARITY                  11u
 
 /* ========================================================================== */
 /* Signature record                                                           */

@@ -211,7 +211,7 @@ package dmsn_pkg;
 
   // Release read from VERSION
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd3;
+  localparam logic [7:0] RELEASE_MINOR = 8'd4;
 
   // AXI
   localparam int AXI_ADDR_BITS = 64;
@@ -562,7 +562,8 @@ package dmsn_pkg;
     ERR_CLASS      = 4'd7,
     ERR_REBUILD    = 4'd8,
     ERR_FLAGS      = 4'd9,
-    ERR_ROW        = 4'd10
+    ERR_ROW        = 4'd10,
+    ERR_PARITY     = 4'd11
   } command_error_e;
 
   typedef enum logic [1:0] {
@@ -601,6 +602,7 @@ package dmsn_pkg;
     logic                      reassembly_enable;
     seq_t                      hold_window;
     logic [31:0]               hold_limit;
+    logic                      scrub_enable;
   } config_t;
 
   typedef struct packed {
@@ -637,6 +639,13 @@ package dmsn_pkg;
     COUNT_RELEASED,
     COUNT_FLUSHED,
     COUNT_REFUSED,
+    COUNT_PROBE_PARITY,
+    COUNT_FILTER_REPAIRS,
+    COUNT_FILTER_HARD,
+    COUNT_CACHE_TAG_PARITY,
+    COUNT_CACHE_DATA_PARITY,
+    COUNT_FILTER_SCRUBS,
+    COUNT_CACHE_SCRUBS,
     COUNTERS
   } counter_e;
 
@@ -650,9 +659,44 @@ package dmsn_pkg;
     CAUSE_DRAIN_REACHED,
     CAUSE_PROTOCOL_FAULT,
     CAUSE_DRAM_ERROR,
+    CAUSE_PARITY_CORRECTED,
+    CAUSE_PARITY_HARD,
     CAUSES
   } cause_e;
 
   typedef logic [int'(CAUSES)-1:0] causes_t;
+
+  // ==========================================================================
+  // Parity errors
+  // ==========================================================================
+
+  // Filter words hold 32 data bits and even parity in 128 x 64 register files
+  localparam int FILTER_WORD_BITS = 32;
+  localparam int FILTER_STORED_BITS = FILTER_WORD_BITS + 1;
+  localparam int CACHE_PARITY_WORD_BITS = 64;
+  localparam int PARITY_LOCATION_BITS = 16;
+
+  typedef enum logic [1:0] {
+    PARITY_FILTER     = 2'd0,
+    PARITY_SHADOW     = 2'd1,
+    PARITY_CACHE_TAG  = 2'd2,
+    PARITY_CACHE_DATA = 2'd3
+  } parity_array_e;
+
+  typedef enum logic [1:0] {
+    PARITY_ON_USE   = 2'd0,
+    PARITY_BY_SCRUB = 2'd1,
+    PARITY_HARD     = 2'd2,
+    PARITY_ON_SET   = 2'd3
+  } parity_kind_e;
+
+  // Filter location: {filter, segment, word}. Cache location: {set, way,
+  // data word}, with the word zero for a tag entry.
+  typedef struct packed {
+    logic                            valid;
+    parity_array_e                   array;
+    parity_kind_e                    kind;
+    logic [PARITY_LOCATION_BITS-1:0] location;
+  } parity_event_t;
 
 endpackage

@@ -47,7 +47,11 @@ module dmsn_regs_checker
     input logic                                    read_fire,
     input logic               [AXIL_ADDR_BITS-1:0] read_address_q,
     input config_t                                 regs_config,
-    input reassembly_status_t                      reassembly_regs_status
+    input reassembly_status_t                      reassembly_regs_status,
+    input parity_event_t                           bloom_parity_event,
+    input parity_event_t                           cache_parity_event,
+    input parity_event_t                           parity_log_q,
+    input logic                                    parity_overflow_q
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -292,6 +296,86 @@ module dmsn_regs_checker
       reassembly_status_word, 2
   ));
 
+  // ==========================================================================
+  // Parity log
+  // ==========================================================================
+
+  localparam logic [AXIL_ADDR_BITS-1:0] PARITY_LOG = 12'h06c;
+  localparam int CTRL_SCRUB_ENABLE = 5;
+
+  logic          log_clear;
+  logic          bloom_event;
+  logic          cache_event;
+  parity_event_t event_kept;
+  word_t         log_word;
+
+  assign log_clear = write_fire && (write_address_q == PARITY_LOG) && write_strobe_q[3]
+                  && write_data_q[31];
+  assign bloom_event = bloom_parity_event.valid;
+  assign cache_event = cache_parity_event.valid;
+  assign event_kept = cache_event ? cache_parity_event : bloom_parity_event;
+  assign log_word = {
+    parity_log_q.valid,
+    parity_overflow_q,
+    10'd0,
+    parity_log_q.array,
+    parity_log_q.kind,
+    parity_log_q.location
+  };
+
+  scrub_reset_value :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> regs_config.scrub_enable
+                                                        && !parity_log_q.valid
+                                                        && !parity_overflow_q);
+
+  scrub_follows_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_write |=> regs_config.scrub_enable == $past(
+      write_data_q[CTRL_SCRUB_ENABLE]
+  ));
+
+  log_takes_latest_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bloom_event || cache_event |=> parity_log_q == $past(
+      event_kept
+  ));
+
+  log_tie_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bloom_event && cache_event |=> parity_overflow_q);
+
+  log_event_over_valid_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bloom_event || cache_event) && parity_log_q.valid && !log_clear |=> parity_overflow_q);
+
+  // An event meeting the clearing write is kept as the only one
+  log_event_wins_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_clear && (bloom_event != cache_event) |=> parity_log_q.valid && !parity_overflow_q);
+
+  log_single_event_into_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !parity_log_q.valid && (bloom_event != cache_event) |=> !parity_overflow_q);
+
+  log_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_clear && !bloom_event && !cache_event |=> (parity_log_q == '0) && !parity_overflow_q);
+
+  log_kept_otherwise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !log_clear && !bloom_event && !cache_event |=> $stable(
+      {parity_log_q, parity_overflow_q}
+  ));
+
+  log_overflow_only_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_overflow_q |-> parity_log_q.valid);
+
+  log_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_fire && (read_address_q == PARITY_LOG) |=> s_axil_rdata == $past(
+      log_word
+  ));
+
 endmodule
 
 bind dmsn_regs dmsn_regs_checker u_regs_checker (
@@ -335,7 +419,11 @@ bind dmsn_regs dmsn_regs_checker u_regs_checker (
     .read_fire             (read_fire),
     .read_address_q        (read_address_q),
     .regs_config           (regs_config),
-    .reassembly_regs_status(reassembly_regs_status)
+    .reassembly_regs_status(reassembly_regs_status),
+    .bloom_parity_event    (bloom_regs_parity_event),
+    .cache_parity_event    (cache_regs_parity_event),
+    .parity_log_q          (parity_log_q),
+    .parity_overflow_q     (parity_overflow_q)
 );
 
 // ============================================================================
@@ -365,12 +453,17 @@ module dmsn_regs_cover
     input logic        [AXIL_ADDR_BITS-1:0] write_address_q,
     input logic        [AXIL_DATA_BITS-1:0] write_data_q,
     input logic        [               3:0] write_strobe_q,
-    input config_t                          regs_config
+    input config_t                          regs_config,
+    input logic                             bloom_event,
+    input logic                             cache_event,
+    input logic                             log_valid,
+    input logic                             log_clear
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [AXIL_ADDR_BITS-1:0] CTRL = 12'h008;
   localparam int CTRL_REASSEMBLY = 4;
+  localparam int CTRL_SCRUB_ENABLE = 5;
 
   cause_scan_error :
   cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_SCAN_ERROR]);
@@ -386,6 +479,12 @@ module dmsn_regs_cover
 
   cause_dram_error :
   cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_DRAM_ERROR]);
+
+  cause_parity_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_PARITY_CORRECTED]);
+
+  cause_parity_hard :
+  cover property (@(posedge clk) disable iff (!rst_n) causes_q[CAUSE_PARITY_HARD]);
 
   irq_raised :
   cover property (@(posedge clk) disable iff (!rst_n) irq);
@@ -420,6 +519,25 @@ module dmsn_regs_cover
     write_fire && (write_address_q == CTRL) && write_strobe_q[0]
     && !write_data_q[CTRL_REASSEMBLY] && regs_config.reassembly_enable);
 
+  // Parity log
+  parity_log_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    log_valid && !log_clear
+    && (bloom_event || cache_event));
+
+  parity_events_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) bloom_event && cache_event);
+
+  parity_clear_meets_event :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    log_valid && log_clear
+    && (bloom_event || cache_event));
+
+  scrub_turned_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    write_fire && (write_address_q == CTRL) && write_strobe_q[0]
+    && !write_data_q[CTRL_SCRUB_ENABLE] && regs_config.scrub_enable);
+
 endmodule
 // verilator lint_on DECLFILENAME
 
@@ -441,5 +559,9 @@ bind dmsn_regs dmsn_regs_cover u_regs_cover (
     .write_address_q (write_address_q),
     .write_data_q    (write_data_q),
     .write_strobe_q  (write_strobe_q),
-    .regs_config     (regs_config)
+    .regs_config     (regs_config),
+    .bloom_event     (bloom_regs_parity_event.valid),
+    .cache_event     (cache_regs_parity_event.valid),
+    .log_valid       (parity_log_q.valid),
+    .log_clear       (parity_log_clear)
 );

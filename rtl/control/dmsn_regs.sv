@@ -39,6 +39,8 @@ module dmsn_regs
     input  reassembly_status_t                      reassembly_regs_status,
     input  counter_steps_t                          counts,
     input  causes_t                                 causes,
+    input  parity_event_t                           bloom_regs_parity_event,
+    input  parity_event_t                           cache_regs_parity_event,
     output logic                                    irq
 );
 
@@ -75,6 +77,7 @@ module dmsn_regs
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_HOLD_WINDOW = 12'h060;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_HOLD_LIMIT = 12'h064;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_REASSEMBLY_STATUS = 12'h068;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_PARITY_LOG = 12'h06c;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS = 12'h100;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEYS = 12'h200;
 
@@ -84,6 +87,12 @@ module dmsn_regs
 
   localparam logic [4:0] COUNTER_WORDS = 5'(COUNTERS);
 
+  // Address bits 7:3 index the counters and are compared against a 5-bit
+  // count, so at most 31 counters fit below the key banks
+  if (int'(ADDRESS_COUNTERS) + 8 * int'(COUNTERS) >= int'(ADDRESS_KEYS)) begin : g_counter_check
+    $error("counters must end below the key banks");
+  end
+
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -92,8 +101,9 @@ module dmsn_regs
   localparam int CTRL_ENGINE_ENABLE = 2;
   localparam int CTRL_ENGINE_RESTART = 3;
   localparam int CTRL_REASSEMBLY = 4;
-  localparam word_t CTRL_WRITABLE = 32'h17;
-  localparam word_t CTRL_RESET = 32'h1;
+  localparam int CTRL_SCRUB_ENABLE = 5;
+  localparam word_t CTRL_WRITABLE = 32'h37;
+  localparam word_t CTRL_RESET = 32'h21;
 
   localparam int HOLD_WINDOW_BITS = 31;
   localparam logic [HOLD_WINDOW_BITS-1:0] HOLD_WINDOW_RESET = 31'h0000_ffff;
@@ -230,7 +240,7 @@ module dmsn_regs
       ADDRESS_CHAIN_LIMIT, ADDRESS_DRAIN_GEN_LO, ADDRESS_DRAIN_GEN_HI, ADDRESS_CUR_GEN_LO,
       ADDRESS_CUR_GEN_HI, ADDRESS_OLDEST_GEN_LO, ADDRESS_OLDEST_GEN_HI, ADDRESS_FILTER_MAP,
       ADDRESS_SNAPSHOT, ADDRESS_VERSION, ADDRESS_KEY_STATUS, ADDRESS_HOLD_WINDOW,
-      ADDRESS_HOLD_LIMIT, ADDRESS_REASSEMBLY_STATUS:
+      ADDRESS_HOLD_LIMIT, ADDRESS_REASSEMBLY_STATUS, ADDRESS_PARITY_LOG:
       write_known = 1'b1;
       default: write_known = write_counter || write_key;
     endcase
@@ -319,7 +329,8 @@ module dmsn_regs
           drain_gen: drain_gen_q,
           reassembly_enable: ctrl_q[CTRL_REASSEMBLY],
           hold_window: {1'b0, hold_window_q},
-          hold_limit: hold_limit_q
+          hold_limit: hold_limit_q,
+          scrub_enable: ctrl_q[CTRL_SCRUB_ENABLE]
       };
 
   assign regs_command_restart = restart_q;
@@ -352,6 +363,55 @@ module dmsn_regs
                             | (causes_t'(drain_reached_q) << CAUSE_DRAIN_REACHED);
       irq <= |(int_status_q & int_enable_q);
     end
+  end
+
+  // ==========================================================================
+  // Parity log
+  // ==========================================================================
+
+  localparam int PARITY_KIND_LSB = 16;
+  localparam int PARITY_ARRAY_LSB = 18;
+  localparam int PARITY_OVERFLOW = 30;
+  localparam int PARITY_VALID = 31;
+  localparam int PARITY_VALID_LANE = 3;
+
+  parity_event_t parity_log_q;
+  logic          parity_overflow_q;
+  parity_event_t parity_event;
+  logic          parity_event_both;
+  logic          parity_log_clear;
+  word_t         parity_log_word;
+
+  // The cache event is kept when both units report in one cycle
+  assign parity_event = cache_regs_parity_event.valid ? cache_regs_parity_event
+                                                      : bloom_regs_parity_event;
+  assign parity_event_both = bloom_regs_parity_event.valid && cache_regs_parity_event.valid;
+  assign parity_log_clear = write_fire && (write_address_q == ADDRESS_PARITY_LOG)
+                         && write_strobe_q[PARITY_VALID_LANE] && write_data_q[PARITY_VALID];
+
+  // A cleared log reads 0 as after reset. An event in the cycle of the
+  // clearing write is logged against an empty log, so it sets OVERFLOW only
+  // when the other unit reports with it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_log_q      <= '0;
+      parity_overflow_q <= 1'b0;
+    end else if (parity_event.valid) begin
+      parity_log_q      <= parity_event;
+      parity_overflow_q <= parity_event_both || (parity_log_q.valid && !parity_log_clear);
+    end else if (parity_log_clear) begin
+      parity_log_q      <= '0;
+      parity_overflow_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    parity_log_word = '0;
+    parity_log_word[0+:PARITY_LOCATION_BITS] = parity_log_q.location;
+    parity_log_word[PARITY_KIND_LSB+:$bits(parity_kind_e)] = parity_log_q.kind;
+    parity_log_word[PARITY_ARRAY_LSB+:$bits(parity_array_e)] = parity_log_q.array;
+    parity_log_word[PARITY_OVERFLOW] = parity_overflow_q;
+    parity_log_word[PARITY_VALID] = parity_log_q.valid;
   end
 
   // ==========================================================================
@@ -452,6 +512,7 @@ module dmsn_regs
       ADDRESS_HOLD_WINDOW:       read_value = word_t'(hold_window_q);
       ADDRESS_HOLD_LIMIT:        read_value = hold_limit_q;
       ADDRESS_REASSEMBLY_STATUS: read_value = reassembly_status_word;
+      ADDRESS_PARITY_LOG:        read_value = parity_log_word;
       default: begin
         read_known = read_counter || read_key;
         for (int n = 0; n < COUNTERS; n++) begin

@@ -39,6 +39,7 @@ module dmsn_regs_tb
     output logic                                reassembly_enable,
     output logic [                SEQ_BITS-1:0] hold_window,
     output logic [                        31:0] hold_limit,
+    output logic                                scrub_enable,
     output logic                                restart,
     input  logic [                         1:0] status_state,
     input  logic [                         3:0] status_error,
@@ -51,6 +52,8 @@ module dmsn_regs_tb
     input  logic [                 HOLE_BITS:0] hole_entries,
     input  logic [COUNTERS*COUNT_STEP_BITS-1:0] counts,
     input  logic [                  CAUSES-1:0] causes,
+    input  logic [   $bits(parity_event_t)-1:0] bloom_parity_event,
+    input  logic [   $bits(parity_event_t)-1:0] cache_parity_event,
     output logic                                irq,
     output logic [   FAMILIES*DISTANCES*64-1:0] key,
     output logic                                key_flush,
@@ -113,6 +116,8 @@ module dmsn_regs_tb
       .reassembly_regs_status (reassembly_regs_status),
       .counts                 (counter_steps_t'(counts)),
       .causes                 (causes_t'(causes)),
+      .bloom_regs_parity_event(parity_event_t'(bloom_parity_event)),
+      .cache_regs_parity_event(parity_event_t'(cache_parity_event)),
       .irq                    (irq)
   );
 
@@ -128,6 +133,7 @@ module dmsn_regs_tb
   assign reassembly_enable = regs_config.reassembly_enable;
   assign hold_window       = regs_config.hold_window;
   assign hold_limit        = regs_config.hold_limit;
+  assign scrub_enable      = regs_config.scrub_enable;
   assign key               = regs_key;
 
 endmodule

@@ -40,15 +40,28 @@ KEY_STATUS = 0x05C
 HOLD_WINDOW = 0x060
 HOLD_LIMIT = 0x064
 REASSEMBLY_STATUS = 0x068
+PARITY_LOG = 0x06C
 COUNTER_BASE = 0x100
 KEY_A = 0x200
 KEY_B = 0x280
-COUNTERS = 24
+COUNTERS = 31
 REASSEMBLY_COUNTERS = range(20, 24)
+PARITY_COUNTERS = range(24, 31)
 CTRL_REASSEMBLY = 0x10
-CAUSES = 5
+CTRL_SCRUB_ENABLE = 0x20
+CAUSES = 7
 CAUSE_DRAIN_REACHED = 2
+CAUSE_PARITY_CORRECTED = 5
+CAUSE_PARITY_HARD = 6
 STEP_BITS = 7
+
+# PARITY_LOG fields, and the parity_event_t a unit drives: valid, array,
+# kind and location from the top bit down
+PARITY_KINDS = ["ON_USE", "BY_SCRUB", "HARD", "ON_SET"]
+PARITY_ARRAYS = ["FILTER", "SHADOW", "CACHE_TAG", "CACHE_DATA"]
+LOG_OVERFLOW = 1 << 30
+LOG_VALID = 1 << 31
+EVENT_VALID = 1 << 20
 
 # Small build: 8 bytes per beat, 8 classes, 32 tracker entries
 SMALL_BUILD = 8 | 8 << 8 | 32 << 16
@@ -64,7 +77,7 @@ HOLE_ENTRIES = 16
 RESET_VALUES = {
     ID: 0x444D534E,
     BUILD: SMALL_BUILD,
-    CTRL: 0x1,
+    CTRL: 0x21,
     STATUS: 0,
     INT_STATUS: 0,
     INT_ENABLE: 0,
@@ -84,17 +97,18 @@ RESET_VALUES = {
     OLDEST_GEN_HI: 0,
     FILTER_MAP: 0x76543210,
     SNAPSHOT: 0,
-    VERSION: 0x0103,
+    VERSION: 0x0104,
     KEY_STATUS: 0,
     HOLD_WINDOW: 0x0000FFFF,
     HOLD_LIMIT: 4096,
     REASSEMBLY_STATUS: 0,
+    PARITY_LOG: 0,
 }
 
 # Read-write registers and their writable bits
 WRITABLE = {
-    CTRL: 0x17,
-    INT_ENABLE: 0x1F,
+    CTRL: 0x37,
+    INT_ENABLE: 0x7F,
     TABLE_BASE_LO: 0xFFFFFFFF,
     TABLE_BASE_HI: 0xFFFFFFFF,
     RING_BASE_LO: 0xFFFFFFFF,
@@ -248,6 +262,8 @@ def drive_inputs(dut):
     drive_status(dut, 0, 0, 0)
     dut.counts.value = 0
     dut.causes.value = 0
+    dut.bloom_parity_event.value = 0
+    dut.cache_parity_event.value = 0
     drive_use(dut, 0, 0, 0)
 
 
@@ -273,6 +289,7 @@ async def reset_values(dut):
     assert int(dut.chain_limit.value) == 4
     assert int(dut.drain_gen.value) == (1 << 64) - 1
     assert int(dut.reassembly_enable.value) == 0
+    assert int(dut.scrub_enable.value) == 1
     assert int(dut.hold_window.value) == 0x0000FFFF
     assert int(dut.hold_limit.value) == 4096
     assert int(dut.irq.value) == 0
@@ -315,6 +332,7 @@ async def read_write_and_strobes(dut):
     assert int(dut.chain_limit.value) == expected[CHAIN_LIMIT]
     assert int(dut.drain_gen.value) == expected[DRAIN_GEN_HI] << 32 | expected[DRAIN_GEN_LO]
     assert int(dut.reassembly_enable.value) == ctrl >> 4 & 1
+    assert int(dut.scrub_enable.value) == ctrl >> 5 & 1
     assert int(dut.hold_window.value) == expected[HOLD_WINDOW]
     assert int(dut.hold_limit.value) == expected[HOLD_LIMIT]
 
@@ -405,11 +423,11 @@ async def reassembly_registers(dut):
     assert await bench.read_ok(HOLD_LIMIT) == 0xBEEF0001
     assert int(dut.hold_limit.value) == 0xBEEF0001
 
-    # REASSEMBLY sits in byte 0 of CTRL, and bits 31:5 stay clear
+    # REASSEMBLY sits in byte 0 of CTRL, and bits 31:6 stay clear
     await bench.write_ok(CTRL + 1, 0xFF, 1)
-    assert await bench.read_ok(CTRL) == 0x1
+    assert await bench.read_ok(CTRL) == 0x21
     await bench.write_ok(CTRL, 0xFFFFFFFF)
-    assert await bench.read_ok(CTRL) == 0x17
+    assert await bench.read_ok(CTRL) == 0x37
     assert int(dut.reassembly_enable.value) == 1
     await bench.write_ok(CTRL, 0x01, 1)
     assert await bench.read_ok(CTRL) == 0x1
@@ -535,24 +553,35 @@ async def interrupts(dut):
     assert await bench.read_ok(INT_STATUS) == 0
 
     # Causes other than DRAIN_REACHED, one cycle each
-    for bit in (0, 1, 3, 4):
+    for bit in (0, 1, 3, 4, 5, 6):
         await FallingEdge(dut.clk)
         dut.causes.value = 1 << bit
         await FallingEdge(dut.clk)
         dut.causes.value = 0
     await ClockCycles(dut.clk, 4)
-    assert await bench.read_ok(INT_STATUS) == 0b11011
+    assert await bench.read_ok(INT_STATUS) == 0b1111011
     assert int(dut.irq.value) == 0, "irq without INT_ENABLE"
 
-    await bench.write_ok(INT_ENABLE, 0b00010)
+    await bench.write_ok(INT_ENABLE, 0b0000010)
     await ClockCycles(dut.clk, 3)
     assert int(dut.irq.value) == 1
 
     # W1C clears only the bits written as 1
-    await bench.write_ok(INT_STATUS, 0b00010)
+    await bench.write_ok(INT_STATUS, 0b0000010)
     await ClockCycles(dut.clk, 3)
-    assert await bench.read_ok(INT_STATUS) == 0b11001
+    assert await bench.read_ok(INT_STATUS) == 0b1111001
     assert int(dut.irq.value) == 0
+
+    # Each parity cause raises irq through its own enable bit
+    for bit in (CAUSE_PARITY_CORRECTED, CAUSE_PARITY_HARD):
+        await bench.write_ok(INT_ENABLE, 1 << bit)
+        await ClockCycles(dut.clk, 3)
+        assert int(dut.irq.value) == 1, f"cause {bit} enabled"
+        await bench.write_ok(INT_STATUS, 1 << bit)
+        await ClockCycles(dut.clk, 3)
+        assert int(dut.irq.value) == 0, f"cause {bit} cleared"
+    assert await bench.read_ok(INT_STATUS) == 0b0011001
+    await bench.write_ok(INT_ENABLE, 0)
     await bench.write_ok(INT_STATUS, 0xFFFFFFFF)
     assert await bench.read_ok(INT_STATUS) == 0
 
@@ -641,8 +670,8 @@ async def unmapped_slverr(dut):
     cocotb.start_soon(watchdog(dut.clk, 20000))
     random = rng(4)
     bench = await start(dut)
-    unmapped = [0x06C, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x300, 0x800, 0xFFC]
-    unmapped += [random.randrange(0x6C, 0x100) & ~3 for _ in range(5)]
+    unmapped = [0x070, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x300, 0x800, 0xFFC]
+    unmapped += [random.randrange(0x70, 0x100) & ~3 for _ in range(5)]
     unmapped += [random.randrange(0x100 + 8 * COUNTERS, 0x200) & ~3 for _ in range(3)]
     unmapped += [random.randrange(0x300, 0x1000) & ~3 for _ in range(5)]
     for address in unmapped:
@@ -731,7 +760,8 @@ async def c_header_agrees(dut):
         "CUR_GEN_LO": CUR_GEN_LO, "CUR_GEN_HI": CUR_GEN_HI, "OLDEST_GEN_LO": OLDEST_GEN_LO,
         "OLDEST_GEN_HI": OLDEST_GEN_HI, "FILTER_MAP": FILTER_MAP, "SNAPSHOT": SNAPSHOT,
         "VERSION": VERSION, "KEY_STATUS": KEY_STATUS, "HOLD_WINDOW": HOLD_WINDOW,
-        "HOLD_LIMIT": HOLD_LIMIT, "REASSEMBLY_STATUS": REASSEMBLY_STATUS, "COUNTERS": COUNTER_BASE,
+        "HOLD_LIMIT": HOLD_LIMIT, "REASSEMBLY_STATUS": REASSEMBLY_STATUS,
+        "PARITY_LOG": PARITY_LOG, "COUNTERS": COUNTER_BASE,
         "KEY_A": KEY_A, "KEY_B": KEY_B,
     }
     counters = ["PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES",
@@ -739,18 +769,22 @@ async def c_header_agrees(dut):
                 "DRAM_ERRORS", "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS",
                 "OVERSIZE_PACKETS", "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED",
                 "INPUT_STALLS", "HELD_SEGMENTS", "RELEASED_SEGMENTS", "FLUSHED_SEGMENTS",
-                "REFUSED_HOLDS"]
-    causes = ["SCAN_ERROR", "DESCRIPTOR_FAILED", "DRAIN_REACHED", "PROTOCOL_FAULT", "DRAM_ERROR"]
+                "REFUSED_HOLDS", "PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD",
+                "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS"]
+    causes = ["SCAN_ERROR", "DESCRIPTOR_FAILED", "DRAIN_REACHED", "PROTOCOL_FAULT", "DRAM_ERROR",
+              "PARITY_CORRECTED", "PARITY_HARD"]
     errors = ["NONE", "OPCODE", "HEAD", "GENERATION", "RING_READ", "FULL", "NOT_FOUND", "CLASS",
-              "REBUILD", "FLAGS", "ROW"]
+              "REBUILD", "FLAGS", "ROW", "PARITY"]
     opcodes = ["NOP", "ADD", "DELETE", "UNLINK", "REBUILD", "INSERT", "SWAP"]
     expected = {f"DMSN_{name}": value for name, value in registers.items()}
     expected.update({f"DMSN_COUNT_{name}": n for n, name in enumerate(counters)})
     expected.update({f"DMSN_CAUSE_{name}": 1 << n for n, name in enumerate(causes)})
     expected.update({f"DMSN_ERR_{name}": n for n, name in enumerate(errors)})
     expected.update({f"DMSN_OP_{name}": n for n, name in enumerate(opcodes)})
+    expected.update({f"DMSN_PARITY_{name}": n for n, name in enumerate(PARITY_KINDS)})
+    expected.update({f"DMSN_PARITY_{name}": n for n, name in enumerate(PARITY_ARRAYS)})
     expected.update({
-        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0103,
+        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0104,
         "DMSN_VERSION_MAJOR_SHIFT": 8, "DMSN_VERSION_MAJOR_MASK": 0xFF00,
         "DMSN_VERSION_MINOR_SHIFT": 0, "DMSN_VERSION_MINOR_MASK": 0xFF,
         "DMSN_DESC_FLAGS_RESERVED": 0xE0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
@@ -760,7 +794,9 @@ async def c_header_agrees(dut):
         "DMSN_DESC_FLAG_FAMILY_B": 0x10,
         "DMSN_ROW_NONE": 0xFFFF, "DMSN_CTRL_SCAN_ENABLE": 1, "DMSN_CTRL_FIRST_MATCH": 2,
         "DMSN_CTRL_ENGINE_ENABLE": 4, "DMSN_CTRL_ENGINE_RESTART": 8,
-        "DMSN_CTRL_REASSEMBLY": CTRL_REASSEMBLY, "DMSN_COUNTERS_USED": COUNTERS,
+        "DMSN_CTRL_REASSEMBLY": CTRL_REASSEMBLY, "DMSN_CTRL_SCRUB_ENABLE": CTRL_SCRUB_ENABLE,
+        "DMSN_CTRL_RESET": RESET_VALUES[CTRL], "DMSN_CAUSES": CAUSES,
+        "DMSN_COUNTERS_USED": COUNTERS,
         "DMSN_HOLD_WINDOW_MASK": 0x7FFFFFFF, "DMSN_HOLD_WINDOW_RESET": 0xFFFF,
         "DMSN_HOLD_LIMIT_RESET": 4096, "DMSN_REASSEMBLY_LINES_SHIFT": 0,
         "DMSN_REASSEMBLY_LINES_MASK": 0xFFFF, "DMSN_REASSEMBLY_DESCRIPTORS_SHIFT": 16,
@@ -776,6 +812,16 @@ async def c_header_agrees(dut):
         "DMSN_KEY_STATUS_IN_USE_B": 2, "DMSN_KEY_STATUS_FAMILY_SHIFT": 4,
         "DMSN_KEY_STATUS_HOLDS_SHIFT": 16, "DMSN_KEY_DISTANCES": DISTANCES,
         "DMSN_KEY_WORD_MASK": 0x0FFFFFFF,
+        "DMSN_PARITY_LOG_LOCATION_SHIFT": 0, "DMSN_PARITY_LOG_LOCATION_MASK": 0xFFFF,
+        "DMSN_PARITY_LOG_KIND_SHIFT": 16, "DMSN_PARITY_LOG_KIND_MASK": 0x30000,
+        "DMSN_PARITY_LOG_ARRAY_SHIFT": 18, "DMSN_PARITY_LOG_ARRAY_MASK": 0xC0000,
+        "DMSN_PARITY_LOG_OVERFLOW": 1 << 30, "DMSN_PARITY_LOG_VALID": 1 << 31,
+        "DMSN_PARITY_FILTER_WORD_SHIFT": 0, "DMSN_PARITY_FILTER_WORD_MASK": 0x7F,
+        "DMSN_PARITY_FILTER_SEGMENT_SHIFT": 7, "DMSN_PARITY_FILTER_SEGMENT_MASK": 0x380,
+        "DMSN_PARITY_FILTER_FILTER_SHIFT": 10, "DMSN_PARITY_FILTER_FILTER_MASK": 0x3C00,
+        "DMSN_PARITY_CACHE_WORD_SHIFT": 0, "DMSN_PARITY_CACHE_WORD_MASK": 0xF,
+        "DMSN_PARITY_CACHE_WAY_SHIFT": 4, "DMSN_PARITY_CACHE_WAY_MASK": 0x30,
+        "DMSN_PARITY_CACHE_SET_SHIFT": 6, "DMSN_PARITY_CACHE_SET_MASK": 0xFFC0,
     })
     wrong = {name: (defines.get(name), value) for name, value in expected.items()
              if defines.get(name) != value}
@@ -1135,3 +1181,280 @@ async def key_back_to_back(dut):
     assert int(dut.key.value) == model.packed()
     assert len(flush_cycles) == 24, f"{len(flush_cycles)} flush cycles"
 
+
+
+# ============================================================================
+# Parity log
+# ============================================================================
+
+def parity_event(array, kind, location):
+    return EVENT_VALID | array << 18 | kind << 16 | location
+
+
+def log_fields(event):
+    """PARITY_LOG bits 19:0 of an event."""
+    return event & (EVENT_VALID - 1)
+
+
+class ParityLogModel:
+    """PARITY_LOG as the register specification states it, one step per cycle."""
+
+    def __init__(self):
+        self.value = 0
+
+    def step(self, bloom, cache, clear):
+        valid = bool(self.value & LOG_VALID)
+        if bloom or cache:
+            kept = cache if cache else bloom
+            overflow = bool(bloom and cache) or valid and not clear
+            self.value = LOG_VALID | (LOG_OVERFLOW if overflow else 0) | log_fields(kept)
+        elif clear:
+            self.value = 0
+
+
+async def pulse_events(dut, bloom=0, cache=0):
+    """Both unit events for one cycle, from this falling edge."""
+    await FallingEdge(dut.clk)
+    dut.bloom_parity_event.value = bloom
+    dut.cache_parity_event.value = cache
+    await FallingEdge(dut.clk)
+    dut.bloom_parity_event.value = 0
+    dut.cache_parity_event.value = 0
+
+
+@cocotb.test()
+async def parity_log_fields(dut):
+    """Latest event, OVERFLOW, the cache kept on a tie, and the W1C of bit 31."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    bench = await start(dut)
+
+    # Fields in place, one event into an empty log
+    first = parity_event(1, 3, 0x2A5B)
+    await pulse_events(dut, bloom=first)
+    assert await bench.read_ok(PARITY_LOG) == LOG_VALID | 1 << 18 | 3 << 16 | 0x2A5B
+
+    # A second event replaces the first and sets OVERFLOW
+    second = parity_event(3, 1, 0x0123)
+    await pulse_events(dut, cache=second)
+    assert await bench.read_ok(PARITY_LOG) == LOG_VALID | LOG_OVERFLOW | log_fields(second)
+
+    # Bits other than 31, or bit 31 without its byte lane, clear nothing
+    for address, value, length in ((PARITY_LOG, 0x7FFFFFFF, 4), (PARITY_LOG, 0xFFFFFF, 3),
+                                   (PARITY_LOG + 3, 0x40, 1)):
+        await bench.write_ok(address, value, length)
+        assert await bench.read_ok(PARITY_LOG) == LOG_VALID | LOG_OVERFLOW | log_fields(second)
+
+    # Bit 31 written 1 empties the log, the byte alone too
+    await bench.write_ok(PARITY_LOG, LOG_VALID)
+    assert await bench.read_ok(PARITY_LOG) == 0
+    await pulse_events(dut, bloom=first)
+    await bench.write_ok(PARITY_LOG + 3, 0x80, 1)
+    assert await bench.read_ok(PARITY_LOG) == 0
+
+    # Both units in one cycle into an empty log: the cache event and OVERFLOW
+    filter_event = parity_event(0, 2, 0x3FFF)
+    cache_event = parity_event(2, 0, 0x0FF0)
+    await pulse_events(dut, bloom=filter_event, cache=cache_event)
+    assert await bench.read_ok(PARITY_LOG) == LOG_VALID | LOG_OVERFLOW | log_fields(cache_event)
+    await bench.write_ok(PARITY_LOG, LOG_VALID)
+
+    # Every array and kind, with the location at both ends
+    for array in range(4):
+        for kind in range(4):
+            for location in (0, 0xFFFF):
+                event = parity_event(array, kind, location)
+                await pulse_events(dut, bloom=event if array < 2 else 0,
+                                   cache=event if array >= 2 else 0)
+                assert await bench.read_ok(PARITY_LOG) == LOG_VALID | log_fields(event), \
+                    f"array {array} kind {kind} location 0x{location:04x}"
+                await bench.write_ok(PARITY_LOG, LOG_VALID)
+
+    # Other registers leave the log alone
+    await pulse_events(dut, bloom=first)
+    await bench.write_ok(INT_STATUS, 0xFFFFFFFF)
+    await bench.write_ok(CTRL, 0x1)
+    assert await bench.read_ok(PARITY_LOG) == LOG_VALID | log_fields(first)
+
+
+async def hand_clear(dut, decision_events, before_events=(0, 0), after_events=(0, 0)):
+    """A W1C of PARITY_LOG driven by hand, with unit events in the cycle
+    before its decision, in the decision cycle and in the cycle after.
+
+    A cleared log reads 0, as after reset.
+    """
+    await FallingEdge(dut.clk)
+    assert int(dut.s_axil_awready.value) and int(dut.s_axil_wready.value)
+    dut.s_axil_awaddr.value = PARITY_LOG
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = LOG_VALID
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    dut.bloom_parity_event.value, dut.cache_parity_event.value = before_events
+
+    # Both channels are taken at the next edge, and the write is decided in
+    # the cycle after it
+    await FallingEdge(dut.clk)
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    dut.bloom_parity_event.value, dut.cache_parity_event.value = decision_events
+    await FallingEdge(dut.clk)
+    assert int(dut.s_axil_bvalid.value) == 1, "response one cycle after the decision"
+    dut.s_axil_bready.value = 1
+    dut.bloom_parity_event.value, dut.cache_parity_event.value = after_events
+    await FallingEdge(dut.clk)
+    dut.s_axil_bready.value = 0
+    dut.bloom_parity_event.value = 0
+    dut.cache_parity_event.value = 0
+    await ClockCycles(dut.clk, 2)
+
+
+async def hand_read(dut, address):
+    """One read driven by hand, with RREADY held high."""
+    await FallingEdge(dut.clk)
+    assert int(dut.s_axil_arready.value)
+    dut.s_axil_araddr.value = address
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    await FallingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    while not int(dut.s_axil_rvalid.value):
+        await FallingEdge(dut.clk)
+    value = int(dut.s_axil_rdata.value)
+    await FallingEdge(dut.clk)
+    dut.s_axil_rready.value = 0
+    return value
+
+
+@cocotb.test()
+async def parity_log_clear_timing(dut):
+    """An event in the cycle of the clearing write is kept, VALID set and OVERFLOW clear."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    start_clock(dut.clk, dut.rst_n)
+    drive_inputs(dut)
+    await reset(dut)
+    await ClockCycles(dut.clk, 2)
+    old = parity_event(0, 0, 0x0401)
+    new = parity_event(1, 2, 0x0402)
+    other = parity_event(3, 1, 0x0043)
+    cases = [
+        # (decision, before, after): expected log after the write
+        (((new, 0), (0, 0), (0, 0)), LOG_VALID | log_fields(new)),
+        (((0, new), (0, 0), (0, 0)), LOG_VALID | log_fields(new)),
+        (((0, 0), (new, 0), (0, 0)), 0),
+        (((0, 0), (0, 0), (new, 0)), LOG_VALID | log_fields(new)),
+        (((0, 0), (new, 0), (0, other)), LOG_VALID | log_fields(other)),
+        (((new, other), (0, 0), (0, 0)), LOG_VALID | LOG_OVERFLOW | log_fields(other)),
+    ]
+    for number, ((decision, before, after), expected) in enumerate(cases):
+        # A full log with OVERFLOW set ahead of every case
+        await pulse_events(dut, bloom=old)
+        await pulse_events(dut, bloom=old)
+        got = await hand_read(dut, PARITY_LOG)
+        assert got == LOG_VALID | LOG_OVERFLOW | log_fields(old), \
+            f"case {number}: PARITY_LOG 0x{got:08x} ahead of the write"
+        await hand_clear(dut, decision, before, after)
+        got = await hand_read(dut, PARITY_LOG)
+        assert got == expected, \
+            f"case {number}: PARITY_LOG 0x{got:08x}, expected 0x{expected:08x}"
+        await hand_clear(dut, (0, 0))
+        assert await hand_read(dut, PARITY_LOG) == 0, "a cleared log reads 0"
+
+
+@cocotb.test()
+async def parity_log_random(dut):
+    """Random events of both units and clearing writes against a per-cycle model."""
+    cocotb.start_soon(watchdog(dut.clk, 200000))
+    random = rng(15)
+    bench = await start(dut)
+    model = ParityLogModel()
+    mismatches = []
+    seen = {"tie": 0, "overflow": 0, "clear_meets_event": 0, "reads": 0}
+
+    def draw():
+        if random.random() < 0.85:
+            return 0
+        return parity_event(random.randrange(4), random.randrange(4), random.getrandbits(16))
+
+    async def drive():
+        while True:
+            await FallingEdge(dut.clk)
+            dut.bloom_parity_event.value = draw()
+            dut.cache_parity_event.value = draw()
+
+    async def follow():
+        while True:
+            await RisingEdge(dut.clk)
+            regs = dut.u_regs
+            bloom = int(dut.bloom_parity_event.value)
+            cache = int(dut.cache_parity_event.value)
+            clear = bool(int(regs.write_fire.value)) \
+                and int(regs.write_address_q.value) == PARITY_LOG \
+                and int(regs.write_strobe_q.value) >> 3 & 1 \
+                and int(regs.write_data_q.value) >> 31 & 1
+            read = bool(int(regs.read_fire.value)) \
+                and int(regs.read_address_q.value) == PARITY_LOG
+            expected_read = model.value
+            if bloom and cache:
+                seen["tie"] += 1
+            if (bloom or cache) and model.value & LOG_VALID and not clear:
+                seen["overflow"] += 1
+            if (bloom or cache) and clear:
+                seen["clear_meets_event"] += 1
+            model.step(bloom, cache, clear)
+            if read:
+                await ReadOnly()
+                got = int(regs.rdata_q.value)
+                seen["reads"] += 1
+                if got != expected_read:
+                    mismatches.append((got, expected_read))
+
+    # Inputs and register state are read at the edge, before it updates them
+    await FallingEdge(dut.clk)
+    cocotb.start_soon(follow())
+    cocotb.start_soon(drive())
+    for _ in range(600):
+        if random.random() < 0.4:
+            value = random.choice((LOG_VALID, LOG_VALID, 0x7FFFFFFF, 0xFFFFFFFF))
+            await bench.write_ok(PARITY_LOG, value)
+        else:
+            await bench.read_ok(PARITY_LOG)
+    assert not mismatches, f"{len(mismatches)} reads differ, first {mismatches[:3]}"
+    dut._log.info("parity log: %s", seen)
+    assert all(count > 5 for count in seen.values()), f"too few of some case: {seen}"
+
+
+@cocotb.test()
+async def parity_counters_and_scrub(dut):
+    """Counters 24 to 30 through SNAPSHOT, and CTRL.SCRUB_ENABLE."""
+    cocotb.start_soon(watchdog(dut.clk, 40000))
+    random = rng(16)
+    bench = await start(dut)
+    totals = [0] * COUNTERS
+    for round_number in range(2):
+        for _ in range(random.randrange(50, 200)):
+            await FallingEdge(dut.clk)
+            value = 0
+            for n in PARITY_COUNTERS:
+                step = random.choice((0, 0, 1, 1, 2, 127))
+                value |= step << (n * STEP_BITS)
+                totals[n] += step
+            dut.counts.value = value
+        await FallingEdge(dut.clk)
+        dut.counts.value = 0
+        await ClockCycles(dut.clk, 4)
+        await bench.write_ok(SNAPSHOT, 1)
+        for n in range(COUNTERS):
+            low = await bench.read_ok(COUNTER_BASE + 8 * n)
+            high = await bench.read_ok(COUNTER_BASE + 8 * n + 4)
+            assert high << 32 | low == totals[n], \
+                f"round {round_number}: counter {n} reads {high << 32 | low}, counted {totals[n]}"
+
+    # SCRUB_ENABLE is set after reset and follows bit 5 of CTRL
+    assert int(dut.scrub_enable.value) == 1
+    await bench.write_ok(CTRL, 0x1)
+    assert int(dut.scrub_enable.value) == 0
+    assert await bench.read_ok(CTRL) == 0x1
+    await bench.write_ok(CTRL, CTRL_SCRUB_ENABLE, 1)
+    assert int(dut.scrub_enable.value) == 1
+    assert int(dut.scan_enable.value) == 0
+    assert await bench.read_ok(CTRL) == CTRL_SCRUB_ENABLE
