@@ -60,6 +60,7 @@ foreach pattern {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_*.lib.gz
   asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib
   fakeregfile_64x64.lib
+  fakeregfile_128x64.lib
   fakeram7_256x32.lib
 } {
   set found [glob -nocomplain -directory $lib_dir $pattern]

@@ -13,7 +13,7 @@ import pathlib
 import re
 import sys
 
-MACROS = ("fakeregfile_64x64", "fakeram7_256x32")
+MACROS = ("fakeregfile_64x64", "fakeregfile_128x64", "fakeram7_256x32")
 Path = collections.namedtuple("Path", "start end slack")
 
 

@@ -3,8 +3,9 @@
 // ============================================================================
 
 module dmsn_ram_2r1w #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 64
+    parameter int DEPTH       = 64,
+    parameter int WIDTH       = 64,
+    parameter int MACRO_DEPTH = 64
 ) (
     input  logic                     clk,
     input  logic                     write_enable,
@@ -17,8 +18,9 @@ module dmsn_ram_2r1w #(
 
   for (genvar port = 0; port < 2; port++) begin : g_copy
     dmsn_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH      (DEPTH),
+        .WIDTH      (WIDTH),
+        .MACRO_DEPTH(MACRO_DEPTH)
     ) u_copy (
         .clk          (clk),
         .write_enable (write_enable),
