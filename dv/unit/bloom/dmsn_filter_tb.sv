@@ -18,13 +18,20 @@ module dmsn_filter_tb
     input  logic          command_bloom_write_valid,
     input  filter_write_t command_bloom_write,
     output logic          bloom_command_write_ready,
+    output logic          bloom_command_set_done,
+    output logic          bloom_command_set_failed,
 
     output filter_flags_t bloom_family,
     output filter_flags_t bloom_holds,
 
     output logic        bloom_collector_valid,
     output scan_beat_t  bloom_collector_beat,
-    output probe_mask_t bloom_collector_hit
+    output probe_mask_t bloom_collector_hit,
+
+    input  logic           regs_bloom_scrub_enable,
+    output counter_steps_t bloom_counts,
+    output causes_t        bloom_causes,
+    output parity_event_t  bloom_regs_parity_event
 );
 
   logic          hash_bloom_valid;
@@ -62,9 +69,15 @@ module dmsn_filter_tb
       .bloom_command_write_ready(bloom_command_write_ready),
       .bloom_family             (bloom_family),
       .bloom_holds              (bloom_holds),
+      .bloom_command_set_done   (bloom_command_set_done),
+      .bloom_command_set_failed (bloom_command_set_failed),
       .bloom_collector_valid    (bloom_collector_valid),
       .bloom_collector_beat     (bloom_collector_beat),
-      .bloom_collector_hit      (bloom_collector_hit)
+      .bloom_collector_hit      (bloom_collector_hit),
+      .regs_bloom_scrub_enable  (regs_bloom_scrub_enable),
+      .bloom_counts             (bloom_counts),
+      .bloom_causes             (bloom_causes),
+      .bloom_regs_parity_event  (bloom_regs_parity_event)
   );
 
 endmodule

@@ -3,6 +3,7 @@
 ../../../rtl/common/dmsn_ram_1r1w.sv
 ../../../rtl/common/dmsn_ram_2r1w.sv
 ../../../rtl/front/dmsn_bloom_write.sv
+../../../rtl/front/dmsn_bloom_scrub.sv
 ../../../rtl/front/dmsn_bloom.sv
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv

@@ -11,8 +11,12 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.environ.get("DMSN_ROOT", "."), "dv", "unit", "hash"))
 
-from dmsn_filter_model import HASHES, WORD_BITS, build_of  # noqa: E402
-from dmsn_tb import reset, rng, start_clock, watchdog  # noqa: E402
+from dmsn_filter_model import HASHES, build_of  # noqa: E402
+from dmsn_tb import reset, rng, simulator_errors, start_clock, watchdog  # noqa: E402
+
+# Filter words: 32 data bits and even parity in bit 32
+WORD_BITS = 32
+PARITY_BIT = 1 << WORD_BITS
 
 FILTER_SET = 0
 FILTER_CLEAR = 1
@@ -79,10 +83,19 @@ def pack_write(build, op, filter_index, family, key):
     return value
 
 
+def words_of(build):
+    return build.segment_bits // WORD_BITS
+
+
+def stored(data):
+    """Stored word of 32 data bits, with its even parity bit."""
+    return data | (PARITY_BIT if bin(data).count("1") & 1 else 0)
+
+
 def ram_handles(dut, build, filter_index, segment):
-    """Shadow and every read copy of one segment."""
+    """Both shadows and every read copy of one segment."""
     block = dut.g_filter[filter_index].g_segment[segment]
-    handles = [block.u_shadow]
+    handles = [block.u_shadow_a, block.u_shadow_b]
     for copy in range(build.beat_bytes // 2):
         for port in range(2):
             handles.append(block.g_copy[copy].u_copy.g_copy[port].u_copy)
@@ -126,6 +139,7 @@ class Bench:
         self.probing = True
         self.beat_width = len(dut.hash_bloom_beat)
         self.mask_width = len(dut.hash_bloom_window_valid)
+        self.words = words_of(build)
 
     @classmethod
     async def start(cls, dut, limit):
@@ -139,6 +153,7 @@ class Bench:
         dut.hash_bloom_family.value = 0
         dut.command_bloom_write_valid.value = 0
         dut.command_bloom_write.value = 0
+        dut.regs_bloom_scrub_enable.value = 1
         await reset(dut)
         return cls(dut, build, rng())
 
@@ -230,6 +245,11 @@ class Bench:
             self.counts["clears done"] += 1
             self.sweep = None
 
+        # Every set completes two cycles after its accept, and none fails
+        done = int(dut.bloom_command_set_done.value)
+        assert done == (cycle - 2 in self.set_cycles), f"cycle {cycle}: set done {done}"
+        assert not int(dut.bloom_command_set_failed.value), f"cycle {cycle}: set failed"
+
         # Results
         await RisingEdge(dut.clk)
         await ReadOnly()
@@ -252,7 +272,7 @@ class Bench:
         elif op == FILTER_CLEAR:
             if self.sweep is None:
                 event = self.model.clear(filter_index, cycle)
-                self.sweep = Sweep(filter_index, cycle, self.build.words, event)
+                self.sweep = Sweep(filter_index, cycle, self.words, event)
                 self.counts["clears"] += 1
             else:
                 self.counts["repeat clears"] += 1
@@ -359,7 +379,7 @@ class Bench:
     async def drain(self):
         """Let every clear finish and every probe come out."""
         self.probing = False
-        for _ in range(self.build.words * 4 + 400):
+        for _ in range(self.words * 4 + 400):
             if self.sweep is None and self.pending is None and not self.expected:
                 break
             await self.step()
@@ -369,18 +389,19 @@ class Bench:
         assert len(self.latencies) == 1, f"latency varies: {sorted(self.latencies)}"
 
     def check_rams(self):
-        """Every copy and the shadow hold the settled model."""
+        """Every copy and both shadows hold the settled model."""
         dut = self.dut
         build = self.build
         mismatches = 0
         for f in range(build.filters):
             for j in range(HASHES):
-                words = [0] * build.words
+                words = [0] * self.words
                 for (filter_index, segment, index) in self.model.sets:
                     if filter_index == f and segment == j and self.model.settled(f, j, index):
                         words[index // WORD_BITS] |= 1 << (index % WORD_BITS)
+                words = [stored(word) for word in words]
                 for handle in ram_handles(dut, build, f, j):
-                    for w in range(build.words):
+                    for w in range(self.words):
                         got = int(handle.g_flops.memory[w].value)
                         if got != words[w]:
                             mismatches += 1
@@ -394,7 +415,7 @@ class Bench:
         for filter_index, start, done, yields in self.finished:
             writes = sum(1 for t in self.set_cycles if start - 1 <= t <= done - 2)
             assert yields == writes, f"clear of {filter_index} at {start}: yields"
-            assert done - start == self.build.words + yields, \
+            assert done - start == self.words + yields, \
                 f"clear of {filter_index} at {start} took {done - start} cycles"
 
 
@@ -419,7 +440,7 @@ async def random_sets_clears_probes(dut):
 
     def same_word_key(key):
         # Keep every segment's word and move the bit inside it
-        return [(index & ~(WORD_BITS - 1)) | random.getrandbits(6) for index in key]
+        return [(index & ~(WORD_BITS - 1)) | random.getrandbits(5) for index in key]
 
     def next_command(bench):
         nonlocal last_set
@@ -458,6 +479,7 @@ async def random_sets_clears_probes(dut):
     assert counts["repeat clears"] > 0 and counts["family changes"] > 0
     bench.check_clear_times()
     bench.check_rams()
+    assert simulator_errors() == 0, "assertions failed"
 
 
 @cocotb.test()
@@ -487,7 +509,7 @@ async def background_clear(dut):
         f = others[index % len(others)]
         key = bench.random_key()
         await bench.issue(bench.set_command(f, key))
-        moved = [(value & ~(WORD_BITS - 1)) | random.getrandbits(6) for value in key]
+        moved = [(value & ~(WORD_BITS - 1)) | random.getrandbits(5) for value in key]
         await bench.issue(bench.set_command(f, moved))
     assert bench.clearing == first
 
@@ -502,7 +524,7 @@ async def background_clear(dut):
     filter_index, clear_start, done, yields = bench.finished[-1]
     assert (filter_index, clear_start) == (first, start)
     assert accepted == done + 1, f"held clear taken at {accepted}, first clear done at {done}"
-    assert accepted - held_from > build.words // 2
+    assert accepted - held_from > bench.words // 2
     assert not bench.holds[first] and bench.clearing == second
     dut._log.info("clear of filter %d took %d cycles with %d sets written meanwhile",
                   first, done - start, yields)
@@ -527,3 +549,4 @@ async def background_clear(dut):
     assert bench.counts["cleared keys missed"] > 0
     bench.check_clear_times()
     bench.check_rams()
+    assert simulator_errors() == 0, "assertions failed"

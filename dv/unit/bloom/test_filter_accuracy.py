@@ -12,8 +12,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.environ.get("DMSN_ROOT", "."), "dv", "unit", "hash"))
 
-from dmsn_filter_model import (DISTANCES, HASHES, IDENTITY, KEY_WORDS, WORD_BITS,  # noqa: E402
-                               build_of, fold, key_matrices, pack_keys)
+from dmsn_filter_model import (DISTANCES, HASHES, IDENTITY, KEY_WORDS, build_of,  # noqa: E402
+                               fold, key_matrices, pack_keys)
 from dmsn_tb import reset, rng, start_clock, watchdog  # noqa: E402
 
 KEYS = 2048
@@ -23,6 +23,10 @@ FILTER_SET = 0
 FILTER_FAMILY = 2
 KEY_ENTRY_BITS = 28
 
+# Filter words: 32 data bits and even parity in bit 32
+WORD_BITS = 32
+PARITY_BIT = 1 << WORD_BITS
+
 
 def target_rate(build):
     bits = HASHES * build.segment_bits
@@ -30,21 +34,23 @@ def target_rate(build):
 
 
 def preload(dut, build, hashes_of_class):
-    """Write every key's bits into the shadow and every copy of its filter."""
+    """Write every key's bits into both shadows and every copy of its filter."""
+    count = build.segment_bits // WORD_BITS
     for c, key_hashes in enumerate(hashes_of_class):
         for j in range(HASHES):
-            words = [0] * build.words
+            words = [0] * count
             for hashes in key_hashes:
                 index = hashes[j]
                 words[index // WORD_BITS] |= 1 << (index % WORD_BITS)
+            words = [word | (PARITY_BIT if bin(word).count("1") & 1 else 0) for word in words]
             block = dut.u_bloom.g_filter[c].g_segment[j]
-            handles = [block.u_shadow]
+            handles = [block.u_shadow_a, block.u_shadow_b]
             for copy in range(build.beat_bytes // 2):
                 for port in range(2):
                     handles.append(block.g_copy[copy].u_copy.g_copy[port].u_copy)
             for handle in handles:
                 memory = handle.g_flops.memory
-                for w in range(build.words):
+                for w in range(count):
                     memory[w].value = words[w]
 
 
@@ -95,6 +101,7 @@ async def measure(dut, banks, families, name):
     dut.window_hash_window_valid.value = 0
     dut.command_bloom_write_valid.value = 0
     dut.command_bloom_write.value = 0
+    dut.regs_bloom_scrub_enable.value = 1
     await reset(dut)
     for _ in range(6000):
         await RisingEdge(dut.clk)

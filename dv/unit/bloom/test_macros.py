@@ -8,9 +8,20 @@ SEGMENTS = 8
 
 # Expected figures by probe count (bytes per beat x classes)
 BUILDS = {
-    256: {"filters": 9, "copies": 16, "macros": 2376},
-    64: {"filters": 9, "copies": 4, "macros": 648},
+    256: {"filters": 9, "copies": 16, "macros": 2448},
+    64: {"filters": 9, "copies": 4, "macros": 720},
 }
+
+# One 128 x 64 register file holds a segment of 128 words of 33 bits
+DEPTH = 128
+WIDTH = 33
+
+
+def check_ram(ram, what):
+    assert int(ram.DEPTH.value) == DEPTH, f"{what}: depth {int(ram.DEPTH.value)}"
+    assert int(ram.WIDTH.value) == WIDTH, f"{what}: width {int(ram.WIDTH.value)}"
+    assert int(ram.MACRO_DEPTH.value) == DEPTH, f"{what}: macro depth"
+
 
 
 def present(handle, index):
@@ -23,21 +34,20 @@ def present(handle, index):
 
 @cocotb.test()
 async def filter_ram_count(dut):
-    """Each copy has one 64 x 64 RAM per read port and each segment a shadow."""
+    """Each copy has one 128 x 64 RAM per read port and each segment two shadows."""
     expected = BUILDS[len(dut.bloom_collector_hit.value)]
     rams = 0
     filters = 0
     while present(dut.g_filter, filters):
         for segment in range(SEGMENTS):
             block = dut.g_filter[filters].g_segment[segment]
-            assert int(block.u_shadow.DEPTH.value) == 64
-            assert int(block.u_shadow.WIDTH.value) == 64
-            rams += 1
+            check_ram(block.u_shadow_a, "shadow A")
+            check_ram(block.u_shadow_b, "shadow B")
+            rams += 2
             copies = 0
             while present(block.g_copy, copies):
                 copy = block.g_copy[copies].u_copy
-                assert int(copy.DEPTH.value) == 64
-                assert int(copy.WIDTH.value) == 64
+                check_ram(copy, f"copy {copies}")
                 rams += 2
                 copies += 1
             assert copies == expected["copies"], f"{copies} copies"

@@ -1,0 +1,12 @@
++define+DMSN_BUILD_SMALL
++define+DMSN_MACROS
+../../gate/fakeregfile_128x64.sv
+../../../rtl/dmsn_pkg.sv
+../../../rtl/common/dmsn_ram_1r1w.sv
+../../../rtl/common/dmsn_ram_2r1w.sv
+../../../rtl/front/dmsn_bloom_write.sv
+../../../rtl/front/dmsn_bloom_scrub.sv
+../../../rtl/front/dmsn_bloom.sv
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv
+../../../rtl/checkers/dmsn_bloom_checker.sv
