@@ -20,6 +20,8 @@ module dmsn_command_checker
     input logic                                      command_bloom_write_valid,
     input filter_write_t                             command_bloom_write,
     input logic                                      bloom_command_write_ready,
+    input logic                                      bloom_command_set_done,
+    input logic                                      bloom_command_set_failed,
     input logic                                      command_tracker_valid,
     input bucket_request_t                           command_tracker_request,
     input logic                                      tracker_command_ready,
@@ -163,9 +165,61 @@ module dmsn_command_checker
     end
   end
 
+  // A set refused on parity fails its descriptor after the effects
   fail_before_effects :
   assert property (@(posedge clk) disable iff (!rst_n)
-    descriptor_failed |-> !effect_seen_q && !effect);
+    descriptor_failed && (command_regs_status.error != ERR_PARITY) |-> !effect_seen_q && !effect);
+
+  // ==========================================================================
+  // Set reports
+  // ==========================================================================
+
+  localparam int SETS_BITS = 2;
+  localparam logic [SETS_BITS-1:0] SETS_IN_FLIGHT = 2'd2;
+
+  logic                 set_accept;
+  logic [SETS_BITS-1:0] sets_pending_q;
+  logic                 refused_seen_q;
+  logic                 completion;
+
+  assign set_accept = set_valid && bloom_command_write_ready;
+  assign completion = descriptor_done || descriptor_failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sets_pending_q <= '0;
+      refused_seen_q <= 1'b0;
+    end else begin
+      sets_pending_q <= sets_pending_q + SETS_BITS'(set_accept) - SETS_BITS'(bloom_command_set_done);
+      if (engine_fetch_pop) begin
+        refused_seen_q <= 1'b0;
+      end else if (bloom_command_set_done && bloom_command_set_failed) begin
+        refused_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  set_reported_after_two :
+  assert property (@(posedge clk) disable iff (!rst_n) set_accept |-> ##2 bloom_command_set_done);
+
+  report_follows_set :
+  assert property (@(posedge clk) disable iff (!rst_n) bloom_command_set_done |-> $past(
+      set_accept, 2
+  ));
+
+  sets_in_flight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) sets_pending_q <= SETS_IN_FLIGHT);
+
+  no_completion_with_set_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    completion |-> (sets_pending_q == '0) && !set_accept);
+
+  refused_set_fails_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) descriptor_done |-> !refused_seen_q);
+
+  parity_failure_has_refused_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed && (command_regs_status.error == ERR_PARITY) |-> refused_seen_q);
 
   // Field faults, worked out apart from the engine's own checks
   logic [7:0] opcode;
@@ -261,6 +315,8 @@ bind dmsn_command dmsn_command_checker u_command_checker (
     .command_bloom_write_valid      (command_bloom_write_valid),
     .command_bloom_write            (command_bloom_write),
     .bloom_command_write_ready      (bloom_command_write_ready),
+    .bloom_command_set_done         (bloom_command_set_done),
+    .bloom_command_set_failed       (bloom_command_set_failed),
     .command_tracker_valid          (command_tracker_valid),
     .command_tracker_request        (command_tracker_request),
     .tracker_command_ready          (tracker_command_ready),
@@ -314,6 +370,8 @@ module dmsn_command_cover
     input logic                                    filter_write_valid,
     input filter_write_t                           filter_write,
     input logic                                    filter_write_ready,
+    input logic                                    set_done,
+    input logic                                    set_failed,
     input logic               [EXTENSION_ROWS-1:0] row_in_use
 );
 
@@ -401,6 +459,25 @@ module dmsn_command_cover
   failed_row :
   cover property (@(posedge clk) disable iff (!rst_n)
     descriptor_failed ##1 4'(status.error) == 4'd10);
+
+  failed_parity :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed ##1 4'(status.error) == 4'd11);
+
+  // Parity failures by descriptor shape
+  failed_parity_add_new_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed && (descriptor_opcode == 8'(OP_ADD)) && descriptor_flags[FLAG_NEW_ROW]
+    && (status.error == ERR_PARITY));
+
+  failed_parity_insert :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    descriptor_failed && (descriptor_opcode == 8'(OP_INSERT)) && (status.error == ERR_PARITY));
+
+  // The live set passes and the spare's set of the same ADD is refused
+  set_refused_after_passed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    set_done && !set_failed && (descriptor_opcode == 8'(OP_ADD)) ##1 set_done && set_failed);
 
   // Key flushes
   key_flush_with_prefetch :
@@ -501,5 +578,7 @@ bind dmsn_command dmsn_command_cover u_command_cover (
     .filter_write_valid(command_bloom_write_valid),
     .filter_write      (command_bloom_write),
     .filter_write_ready(bloom_command_write_ready),
+    .set_done          (bloom_command_set_done),
+    .set_failed        (bloom_command_set_failed),
     .row_in_use        (u_rows.in_use_q)
 );

@@ -28,6 +28,8 @@ module dmsn_command
     output logic                                command_bloom_write_valid,
     output filter_write_t                       command_bloom_write,
     input  logic                                bloom_command_write_ready,
+    input  logic                                bloom_command_set_done,
+    input  logic                                bloom_command_set_failed,
     output logic                                command_tracker_valid,
     output bucket_request_t                     command_tracker_request,
     input  logic                                tracker_command_ready,
@@ -245,13 +247,20 @@ module dmsn_command
   // ==========================================================================
 
   // A row number beyond the build fails ROW on its range, so the truncated
-  // number only has to stay inside the array
+  // number only has to stay inside the array. An ADD that fails on a set has
+  // linked its new row, so the row is marked in use as on completion.
+  logic rows_write;
+
+  assign rows_write = links_rows && ((execute_state_q == EXECUTE_DONE)
+                                     || ((execute_state_q == EXECUTE_FAIL)
+                                         && (error_code_q == ERR_PARITY)));
+
   dmsn_command_rows u_rows (
       .clk               (clk),
       .rst_n             (rst_n),
       .engine_rows_row   (descriptor_q.fields.row[EXTENSION_BITS-1:0]),
       .rows_engine_in_use(row_used),
-      .engine_rows_write (execute_state_q == EXECUTE_DONE && links_rows),
+      .engine_rows_write (rows_write),
       .engine_rows_linked(opcode == OP_ADD)
   );
 
@@ -424,6 +433,7 @@ module dmsn_command
 
   logic                  filter_start;
   logic                  filter_done;
+  logic                  filter_failed;
   logic [DRAIN_BITS-1:0] drain_count_q;
 
   assign command_cache_invalidate_valid  = (execute_state_q == EXECUTE_INVALIDATE);
@@ -446,9 +456,12 @@ module dmsn_command
       .engine_filter_family       (family_b),
       .engine_filter_index        (descriptor_q.filter_index),
       .filter_engine_done         (filter_done),
+      .filter_engine_failed       (filter_failed),
       .command_bloom_write_valid  (command_bloom_write_valid),
       .command_bloom_write        (command_bloom_write),
       .bloom_command_write_ready  (bloom_command_write_ready),
+      .bloom_command_set_done     (bloom_command_set_done),
+      .bloom_command_set_failed   (bloom_command_set_failed),
       .bloom_command_family       (bloom_command_family),
       .bloom_command_holds        (bloom_command_holds),
       .command_regs_key_claim     (command_regs_key_claim)
@@ -601,8 +614,12 @@ module dmsn_command
           end
         end
 
+        // A set refused on parity fails the descriptor after its effects
         EXECUTE_FILTER: begin
-          if (filter_done) begin
+          if (filter_done && filter_failed) begin
+            error_code_q    <= ERR_PARITY;
+            execute_state_q <= EXECUTE_FAIL;
+          end else if (filter_done) begin
             if (opcode == OP_REBUILD) begin
               rebuilding_q    <= 1'b1;
               rebuild_class_q <= class_index;

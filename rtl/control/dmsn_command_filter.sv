@@ -21,9 +21,12 @@ module dmsn_command_filter
     input  logic                                     engine_filter_family,
     input  hash_t         [FAMILIES-1:0][HASHES-1:0] engine_filter_index,
     output logic                                     filter_engine_done,
+    output logic                                     filter_engine_failed,
     output logic                                     command_bloom_write_valid,
     output filter_write_t                            command_bloom_write,
     input  logic                                     bloom_command_write_ready,
+    input  logic                                     bloom_command_set_done,
+    input  logic                                     bloom_command_set_failed,
     input  filter_flags_t                            bloom_command_family,
     input  filter_flags_t                            bloom_command_holds,
     output bank_flags_t                              command_regs_key_claim
@@ -134,6 +137,7 @@ module dmsn_command_filter
 
   sequence_state_e sequence_q;
   logic            write_accept;
+  logic            sequence_done;
 
   always_comb begin
     command_bloom_write_valid  = 1'b0;
@@ -163,13 +167,13 @@ module dmsn_command_filter
 
   always_comb begin
     if (sequence_q == SEQUENCE_LIVE) begin
-      filter_engine_done = write_accept && !spare_too;
+      sequence_done = write_accept && !spare_too;
     end else if (sequence_q == SEQUENCE_SPARE || sequence_q == SEQUENCE_FAMILY) begin
-      filter_engine_done = write_accept;
+      sequence_done = write_accept;
     end else if (sequence_q == SEQUENCE_RETIRE) begin
-      filter_engine_done = write_accept || !spare_holds;
+      sequence_done = write_accept || !spare_holds;
     end else begin
-      filter_engine_done = 1'b0;
+      sequence_done = 1'b0;
     end
   end
 
@@ -226,7 +230,7 @@ module dmsn_command_filter
         end
 
         SEQUENCE_RETIRE: begin
-          if (filter_engine_done) begin
+          if (sequence_done) begin
             sequence_q <= SEQUENCE_IDLE;
           end
         end
@@ -235,6 +239,45 @@ module dmsn_command_filter
           sequence_q <= SEQUENCE_IDLE;
         end
       endcase
+    end
+  end
+
+  // ==========================================================================
+  // Sets in flight
+  // ==========================================================================
+
+  // The filter reports each set exactly two cycles after taking it, so at
+  // most two are in flight. The sequence is done once its last write is
+  // taken and every set has been reported.
+  localparam int SETS_BITS = 2;
+
+  logic                 set_accept;
+  logic [SETS_BITS-1:0] sets_pending_q;
+  logic [SETS_BITS-1:0] sets_pending_next;
+  logic                 set_failed_q;
+  logic                 sequence_finished_q;
+
+  assign set_accept = write_accept && (command_bloom_write.op == FILTER_SET);
+  assign sets_pending_next = sets_pending_q + SETS_BITS'(set_accept)
+                           - SETS_BITS'(bloom_command_set_done);
+  assign filter_engine_done = (sequence_done || sequence_finished_q) && (sets_pending_next == '0);
+  assign filter_engine_failed = set_failed_q
+                             || (bloom_command_set_done && bloom_command_set_failed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sets_pending_q      <= '0;
+      set_failed_q        <= 1'b0;
+      sequence_finished_q <= 1'b0;
+    end else begin
+      sets_pending_q <= sets_pending_next;
+      if (filter_engine_done) begin
+        set_failed_q        <= 1'b0;
+        sequence_finished_q <= 1'b0;
+      end else begin
+        set_failed_q        <= filter_engine_failed;
+        sequence_finished_q <= sequence_finished_q || sequence_done;
+      end
     end
   end
 

@@ -74,6 +74,12 @@ class CommandBench:
         self.sweep = None
         self.taken_write = None
 
+        # Set reports two cycles after each set taken, refused for the
+        # (filter, indexes) pairs listed
+        self.broken = set()
+        self.set_reports = collections.deque()
+        self.set_cycles = []
+
         # Keys and claims
         self.keys = list(keys)
         self.key_requests = collections.deque()
@@ -119,6 +125,8 @@ class CommandBench:
         dut.axi_command_last.value = 0
         dut.axi_command_error.value = 0
         dut.bloom_ready.value = 0
+        dut.bloom_set_done.value = 0
+        dut.bloom_set_failed.value = 0
         dut.tracker_ready.value = 0
         dut.tracker_read_valid.value = 0
         dut.tracker_read_data.value = 0
@@ -334,6 +342,16 @@ class CommandBench:
     def bloom_step(self):
         """Families, holds and the clear sweep after the write taken at the last edge."""
         dut = self.dut
+
+        # The failed flag is noise outside a report
+        if self.set_reports and self.set_reports[0][0] == self.cycle:
+            _, failed = self.set_reports.popleft()
+            dut.bloom_set_done.value = 1
+            dut.bloom_set_failed.value = int(failed)
+        else:
+            dut.bloom_set_done.value = 0
+            dut.bloom_set_failed.value = self.random.randrange(2)
+
         set_taken = False
         if self.taken_write is not None:
             op, number, family = self.taken_write
@@ -403,6 +421,8 @@ class CommandBench:
                     indexes = tuple(index >> (j * build.hash_bits) & ((1 << build.hash_bits) - 1)
                                     for j in range(8))
                     self.filter_writes.append((cycle, op, number, family, indexes))
+                    self.set_cycles.append(cycle)
+                    self.set_reports.append((cycle + 2, (number, indexes) in self.broken))
                 elif op == FILTER_FAMILY:
                     self.filter_writes.append((cycle, op, number, family, None))
                 else:

@@ -114,19 +114,30 @@ class Host:
         assert len(bench.failed_cycles) == model.failed
         assert len(bench.cause_cycles) == model.failed
         self.check_link_order()
+        self.check_set_reports()
 
     def check_link_order(self):
         """Every filter write of an ADD comes after a row write of that ADD."""
         bench = self.bench
-        starts = [0] + bench.done_cycles
+        ends = sorted(bench.done_cycles + bench.failed_cycles)
         for number, opcode in enumerate(self.model.completed_ops):
             if opcode != OP_ADD:
                 continue
-            start, end = starts[number], starts[number + 1]
+            end = bench.done_cycles[number]
+            start = max([0] + [c for c in ends if c < end])
             links = [c for c, *_ in bench.row_writes if start < c <= end]
             for cycle, *_ in bench.filter_writes:
                 if start < cycle <= end:
                     assert links and links[-1] < cycle, f"filter write at {cycle} before its link"
+
+    def check_set_reports(self):
+        """No descriptor ends before the report of a set it made, two cycles
+        after the set was taken."""
+        bench = self.bench
+        sets = set(bench.set_cycles)
+        for end in bench.done_cycles + bench.failed_cycles:
+            early = [end - lag for lag in range(3) if end - lag in sets]
+            assert not early, f"descriptor ended at {end} with a set taken at {early[0]}"
 
 
 # ==========================================================================

@@ -32,6 +32,7 @@ ERR_CLASS = 7
 ERR_REBUILD = 8
 ERR_FLAGS = 9
 ERR_ROW = 10
+ERR_PARITY = 11
 ERROR_NAMES = {
     ERR_OPCODE: "OPCODE",
     ERR_HEAD: "HEAD",
@@ -43,6 +44,7 @@ ERROR_NAMES = {
     ERR_REBUILD: "REBUILD",
     ERR_FLAGS: "FLAGS",
     ERR_ROW: "ROW",
+    ERR_PARITY: "PARITY",
 }
 
 ENGINE_IDLE, ENGINE_RUNNING, ENGINE_WAITING, ENGINE_STOPPED = range(4)
@@ -290,6 +292,8 @@ class EngineModel:
         self.done = 0
         self.failed = 0
         self.completed_ops = []
+        # Sets refused by the filter on a parity fault, as (filter, indexes)
+        self.broken = set()
 
     def row(self, index):
         return self.table.get(index, Row.empty(self.build))
@@ -298,11 +302,17 @@ class EngineModel:
         return self.build.buckets + number
 
     def execute(self, descriptor, read_error=False):
-        """Apply one descriptor. Returns the error code, 0 when it completes."""
+        """Apply one descriptor. Returns the error code, 0 when it completes.
+
+        A set that the filter refuses fails the descriptor with PARITY after
+        every effect, the row link and the other sets included.
+        """
         error, effects = self.plan(descriptor, read_error)
         if error:
             self.failed += 1
             return error
+        refused = any(kind == "filter" and args[0] == FILTER_SET
+                      and (args[1], tuple(args[3])) in self.broken for kind, *args in effects)
         for kind, *args in effects:
             if kind == "invalidate":
                 self.invalidations.append(args[0])
@@ -333,6 +343,9 @@ class EngineModel:
                 if self.holds[old]:
                     self.filter_writes.append((FILTER_CLEAR, old, None, None))
                     self.holds[old] = False
+        if refused:
+            self.failed += 1
+            return ERR_PARITY
         if descriptor.flags & FLAG_COMMIT:
             self.current_gen = descriptor.generation
         self.consumer = (self.consumer + 1) & 0xFFFF

@@ -11,7 +11,8 @@ from command_host import Host, Workload, random_suffix, run_workload
 from dmsn_tb import rng, watchdog
 from engine_model import (ALL_ONES, ENGINE_IDLE, ENGINE_RUNNING, ENGINE_WAITING, ERR_CLASS,
                           ERR_FULL, ERR_GENERATION, ERR_HEAD, ERR_NONE, ERR_NOT_FOUND, ERR_OPCODE,
-                          ERR_REBUILD, ERR_RING_READ, ERROR_NAMES, FAMILY_A, FAMILY_B, FILTER_CLEAR,
+                          ERR_PARITY, ERR_REBUILD, ERR_RING_READ, ERR_ROW, ERROR_NAMES, FAMILY_A,
+                          FAMILY_B, FILTER_CLEAR,
                           FILTER_FAMILY, FILTER_SET, FLAG_COMMIT, FLAG_FAMILY, FLAG_NEW_ROW,
                           FLAG_ROW_UNLINK, FRONT_DRAIN_CYCLES, OP_ADD, OP_INSERT, OP_NOP,
                           OP_REBUILD, OP_SWAP, OP_UNLINK, ROW_NONE, ZERO_KEY, Descriptor,
@@ -449,4 +450,126 @@ async def empty_filter_retired(dut):
     writes = [w[1:3] for w in bench.filter_writes[first:]]
     assert (FILTER_CLEAR, retired) not in writes, "empty filter cleared"
     assert writes[1] == (FILTER_FAMILY, retired), "REBUILD takes the empty filter at once"
+    assert not bench.errors, bench.errors[:3]
+
+
+# ==========================================================================
+# Sets refused on parity
+# ==========================================================================
+
+def refuse(host, descriptor, number):
+    """The set of the descriptor's key into filter number is refused from now on."""
+    model = host.model
+    family = model.family[number]
+    indexes = tuple(model.hashes.filter_indexes(descriptor.suffix, descriptor.class_index,
+                                                model.keys[family]))
+    model.broken.add((number, indexes))
+    host.bench.broken.add((number, indexes))
+
+
+def repair(host):
+    host.model.broken.clear()
+    host.bench.broken.clear()
+
+
+@cocotb.test()
+async def parity_refused_sets(dut):
+    """A refused set fails its ADD or INSERT with PARITY once every set of it is
+    reported, and the row link and the other sets stay made."""
+    cocotb.start_soon(watchdog(dut.clk, 200000))
+    random = rng(13)
+    bench = await start_bench(dut, random, keys=(random_key(random), random_key(random)))
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    build = bench.build
+    model = host.model
+    last = build.classes - 1
+
+    async def expect(descriptors, error):
+        stops = await host.run(descriptors)
+        expected = [error] if error else []
+        names = [ERROR_NAMES[s] for s in stops]
+        assert stops == expected, f"stops {names}, expected {[ERROR_NAMES[e] for e in expected]}"
+
+    await host.run([workload.add() for _ in range(6)])
+
+    # Home row ADD with commit: stopped at it, CUR_GEN kept, the record
+    # linked, and an UNLINK finds it
+    refused = workload.add(0, flags=FLAG_COMMIT)
+    refuse(host, refused, model.map[0])
+    generation = model.current_gen
+    failed_before = len(bench.failed_cycles)
+    await expect([refused], ERR_PARITY)
+    assert model.current_gen == generation
+    assert len(bench.failed_cycles) == failed_before + 1
+    stop = bench.failed_cycles[-1]
+    last_set = bench.set_cycles[-1]
+    assert stop >= last_set + 3, f"stopped at {stop}, set taken at {last_set}"
+    repair(host)
+    await expect([Descriptor(OP_UNLINK, FLAG_COMMIT, 0, refused.record, ROW_NONE, ROW_NONE,
+                             host.next_gen(), refused.suffix)], ERR_NONE)
+
+    # New row ADD: the row is linked and in use, so the row unlink works and
+    # a second new row ADD on it fails ROW
+    row = workload.free_rows.pop()
+    linked = workload.add(last, row=row, flags=FLAG_NEW_ROW, nocase=False)
+    refuse(host, linked, model.map[last])
+    await expect([linked], ERR_PARITY)
+    assert row in model.rows_in_use
+    repair(host)
+    again = workload.add(last, linked.suffix, False, row, FLAG_NEW_ROW, row)
+    await expect([again], ERR_ROW)
+    await expect([Descriptor(OP_UNLINK, FLAG_ROW_UNLINK, last, 0, row, ROW_NONE, 0,
+                             linked.suffix)], ERR_NONE)
+    assert row not in model.rows_in_use
+
+    # A class under rebuild: the spare's set alone refused, then the live
+    # filter's alone, each ADD making both sets
+    keys = [workload.add(last) for _ in range(3)]
+    await host.run(keys)
+    await expect([Descriptor(OP_REBUILD, 0, last)], ERR_NONE)
+    for spare_refused in (True, False):
+        add = workload.add(last)
+        refuse(host, add, model.spare if spare_refused else model.map[last])
+        first = len(bench.filter_writes)
+        await expect([add], ERR_PARITY)
+        sets = [w for w in bench.filter_writes[first:] if w[1] == FILTER_SET]
+        assert [w[2] for w in sets] == [model.map[last], model.spare], sets
+        repair(host)
+
+    # INSERT refused, then the rebuild goes on to its SWAP
+    insert = Descriptor(OP_INSERT, 0, last, suffix=keys[0].suffix)
+    refuse(host, insert, model.spare)
+    await expect([insert], ERR_PARITY)
+    repair(host)
+    await expect([Descriptor(OP_INSERT, 0, last, suffix=k.suffix) for k in keys]
+                 + [Descriptor(OP_SWAP, 0, last)], ERR_NONE)
+    assert not bench.errors, bench.errors[:3]
+
+
+@cocotb.test()
+async def parity_refused_random(dut):
+    """The descriptor sequence with some keys refused in every filter."""
+    cocotb.start_soon(watchdog(dut.clk, 400000))
+    random = rng(14)
+    bench = await start_bench(dut, random, keys=(random_key(random), random_key(random)))
+    host = Host(bench, random)
+    workload = Workload(host, random)
+    model = host.model
+    filters = bench.build.classes + 1
+    parity_stops = 0
+    for _ in range(20):
+        descriptors = [workload.step() for _ in range(12)]
+        for descriptor in descriptors:
+            if descriptor.opcode in (OP_ADD, OP_INSERT) and random.random() < 0.15:
+                for number in range(filters):
+                    refuse(host, descriptor, number)
+        host.accepted = []
+        stops = await host.run(descriptors)
+        for descriptor in host.accepted:
+            workload.note(descriptor)
+        parity_stops += stops.count(ERR_PARITY)
+        repair(host)
+    dut._log.info("%d PARITY stops, %d descriptors done", parity_stops, model.done)
+    assert parity_stops >= 5, f"{parity_stops} PARITY stops"
     assert not bench.errors, bench.errors[:3]
