@@ -11,12 +11,13 @@ CFLAGS  := -O2 -mcx16
 LDLIBS  := -lpthread
 TIMEOUT := 300
 
-MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 key_rotation \
+MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 cache_parity key_rotation \
             reassembly reassembly_withhold3 reassembly_entries2
 SWITCHES := no_invalidate install_stale merge_completed skip_present stale_at_s0 \
             no_flush no_claim single_family family_while_holds take_at_flush \
             clear_empty no_joins no_refuse_join no_reserve no_decision_wait \
-            backward_context reader_not_quiet withhold_one
+            backward_context reader_not_quiet withhold_one retry_early retry_uncounted \
+            tag_unchecked scrub_busy no_stale_mark
 
 .PHONY: all switches clean
 all: $(addprefix $(BUILD)/,$(addsuffix .log,$(MODELS)))
@@ -36,6 +37,18 @@ $(BUILD)/cache_pipeline.m: cache_pipeline.m
 $(BUILD)/cache_pipeline_ways2.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
 	sed 's/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
+
+# One failing word at a time, lane 0 only and two lookup identities. The
+# liveness property is dropped, because its proof does not end within the
+# time limit.
+PARITY := -e 's/^  FAULTS   : 0;/  FAULTS   : 1;/' -e 's/^  REQUESTS : 3;/  REQUESTS : 2;/' \
+          -e 's/^  LANES    : 2;/  LANES    : 1;/' \
+          -e 's/^liveness/-- liveness/' -e 's/^  !invalidate_valid & c.repair_count = 0/--/' \
+          -e 's/^  & forall i : id_t do !requests\[i\].valid endforall;/--/'
+
+$(BUILD)/cache_parity.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(PARITY) $< > $@
 
 $(BUILD)/key_rotation.m: key_rotation.m
 	@mkdir -p $(BUILD)
@@ -60,6 +73,26 @@ $(BUILD)/switch_skip_present.m: cache_pipeline.m
 $(BUILD)/switch_stale_at_s0.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
 	sed 's/^  STALE_AT_S0     : false;/  STALE_AT_S0     : true;/' $< > $@
+
+$(BUILD)/switch_retry_early.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(PARITY) -e 's/^  RETRY_EARLY     : false;/  RETRY_EARLY     : true;/' $< > $@
+
+$(BUILD)/switch_retry_uncounted.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(PARITY) -e 's/^  RETRY_UNCOUNTED : false;/  RETRY_UNCOUNTED : true;/; s/^  REQUESTS : 2;/  REQUESTS : 3;/' $< > $@
+
+$(BUILD)/switch_tag_unchecked.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(PARITY) -e 's/^  TAG_UNCHECKED   : false;/  TAG_UNCHECKED   : true;/' $< > $@
+
+$(BUILD)/switch_scrub_busy.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(PARITY) -e 's/^  SCRUB_BUSY      : false;/  SCRUB_BUSY      : true;/; s/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
+
+$(BUILD)/switch_no_stale_mark.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(PARITY) -e 's/^  NO_STALE_MARK   : false;/  NO_STALE_MARK   : true;/' $< > $@
 
 $(BUILD)/switch_no_flush.m: key_rotation.m
 	@mkdir -p $(BUILD)

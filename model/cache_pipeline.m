@@ -1,10 +1,12 @@
 -- ============================================================================
--- cache_pipeline.m : record cache lookup, fill and invalidate pipeline
+-- cache_pipeline.m : record cache lookup, fill, invalidate and scrub pipeline
 -- ============================================================================
 
 -- One rule is one clock cycle. Stage s0 arbitrates between the replay
--- engine, an invalidation and a lookup pair, and stage s1 carries out exactly
--- one of them on the tags, the fill table and the waiting lists.
+-- engine, the invalidations, a retried lookup, a new lookup pair and the
+-- scrub, and stage s1 carries out exactly one of them on the tags, the fill
+-- table and the waiting lists. A hit on a good word is answered in s1. A
+-- read of a failing word reaches s2, where its parity check acts.
 
 -- ============================================================================
 -- Sizes
@@ -17,11 +19,29 @@ const
   WAITS    : 3;
   REQUESTS : 3;
   VERSIONS : 1;
+  FAULTS   : 0;
+  LANES    : 2;
+  REPAIRS  : 3;
+  FAULTY_COPIES : 2;
+  TAG_FAULTS    : true;
+
+  -- Failure choices of the cycle rule, none without failures
+  FLIP_CHOICES  : FAULTS > 0 ? 3 : 0;
+  FLIP_WAYS     : FAULTS > 0 ? WAYS : 1;
 
   -- Design switches, each false in the design as built
   MERGE_COMPLETED : false;  -- let a lookup join a fill that has returned
   SKIP_PRESENT    : false;  -- install without checking the set first
   STALE_AT_S0     : false;  -- replay reads the stale bit a cycle early
+  RETRY_EARLY     : false;  -- a retry goes ahead of its invalidation
+  RETRY_UNCOUNTED : false;  -- a retry enters without the free-entry check
+  TAG_UNCHECKED   : false;  -- a lookup hits a way whose tag fails parity
+  SCRUB_BUSY      : false;  -- the scrub also reads in lookup cycles
+  NO_STALE_MARK   : false;  -- a parity invalidation leaves fills unmarked
+
+  -- Without failures a scrub read changes nothing, so the pointer is held
+  -- to keep it out of the state
+  SCRUB_MOVES : FAULTS > 0 | SCRUB_BUSY;
 
 type
   record_t  : 0..RECORDS-1;
@@ -32,20 +52,30 @@ type
   version_t : 0..VERSIONS;
   pool_t    : 0..WAITS;
   queue_t   : 0..WAITS-1;
-  fill_count_t : 0..FILLS;
+  fill_count_t   : 0..FILLS;
+  repair_t       : 0..REPAIRS-1;
+  repair_count_t : 0..REPAIRS;
 
-  op_t : enum { OP_NONE, OP_LOOKUP, OP_INVALIDATE, OP_REPLAY };
+  op_t   : enum { OP_NONE, OP_LOOKUP, OP_INVALIDATE, OP_REPLAY, OP_SCRUB };
+  flip_t : enum { FLIP_NONE, FLIP_TAG, FLIP_COPY0, FLIP_COPY1 };
 
+  -- The tag field is what the tag flops read, and rec is the record whose
+  -- data the line holds. They differ only after a tag bit flip.
   line_t : record
-    valid   : boolean;
-    rec     : record_t;
-    version : version_t;
+    valid    : boolean;
+    tag      : record_t;
+    rec      : record_t;
+    version  : version_t;
+    tag_bad  : boolean;
+    data_bad : array[lane_t] of boolean;
+    detected : boolean;
   end;
 
   lane_state_t : record
-    valid : boolean;
-    id    : id_t;
-    rec   : record_t;
+    valid   : boolean;
+    id      : id_t;
+    rec     : record_t;
+    retried : boolean;
   end;
 
   fill_state_t : record
@@ -66,17 +96,44 @@ type
     op      : op_t;
     lane    : array[lane_t] of lane_state_t;
     rec     : record_t;
+    parity  : boolean;
     fill    : fill_t;
     id      : id_t;
     first   : boolean;
     last    : boolean;
     stale   : boolean;
+    way     : way_t;
+  end;
+
+  read_t : record
+    valid   : boolean;
+    id      : id_t;
+    rec     : record_t;
+    version : version_t;
+    way     : way_t;
+    retried : boolean;
+  end;
+
+  s2_t : record
+    op      : op_t;
+    lane    : array[lane_t] of read_t;
+    way     : way_t;
+    rec     : record_t;
+    tag_bad : boolean;
+    bad     : boolean;
   end;
 
   request_state_t : record
     valid       : boolean;
     rec         : record_t;
     min_version : version_t;
+  end;
+
+  -- One entry per failure: the invalidation, then the retry if any
+  repair_entry_t : record
+    rec   : record_t;
+    retry : boolean;
+    id    : id_t;
   end;
 
   cache_t : record
@@ -86,7 +143,12 @@ type
     pool_used    : pool_t;
     walking      : boolean;
     current      : fill_t;
+    scrub        : way_t;
+    repair       : array[repair_t] of repair_entry_t;
+    repair_count : repair_count_t;
+    invalidated  : boolean;
     s1           : s1_t;
+    s2           : s2_t;
   end;
 
 -- ============================================================================
@@ -105,7 +167,8 @@ var
 -- Helpers
 -- ============================================================================
 
-procedure respond(id : id_t; r : record_t; failed : boolean; v : version_t);
+procedure respond(id : id_t; r : record_t; failed : boolean; v : version_t;
+                  bad : boolean);
 begin
   if !requests[id].valid then
     error "response for a request that is not outstanding";
@@ -113,12 +176,14 @@ begin
   if requests[id].rec != r then
     error "response carries another record";
   endif;
+  if !failed & bad then
+    error "result from a failed word delivered";
+  endif;
   if !failed & v < requests[id].min_version then
     error "lookup after an invalidation served with old data";
   endif;
+  undefine requests[id];
   requests[id].valid := false;
-  undefine requests[id].rec;
-  undefine requests[id].min_version;
 end;
 
 function free_fills() : fill_count_t;
@@ -152,10 +217,91 @@ begin
   return c.fill[f].valid & c.fill[f].issued & !c.fill[f].returned;
 end;
 
+function failing_words() : 0..3 * WAYS;
+var n : 0..3 * WAYS;
+begin
+  n := 0;
+  for w : way_t do
+    if c.line[w].valid then
+      if c.line[w].tag_bad then n := n + 1; endif;
+      for p : lane_t do
+        if c.line[w].data_bad[p] then n := n + 1; endif;
+      endfor;
+    endif;
+  endfor;
+  return n;
+end;
+
+procedure push_repair(var n : cache_t; r : record_t; retry : boolean; id : id_t);
+begin
+  if n.repair_count = REPAIRS then
+    error "repair queue overflow";
+  endif;
+  n.repair[n.repair_count].rec := r;
+  n.repair[n.repair_count].retry := retry;
+  if retry then
+    n.repair[n.repair_count].id := id;
+  endif;
+  n.repair_count := n.repair_count + 1;
+end;
+
+procedure pop_repair(var n : cache_t);
+begin
+  for i : repair_t do
+    if i + 1 < n.repair_count then
+      n.repair[i] := n.repair[i + 1];
+    endif;
+  endfor;
+  n.repair_count := n.repair_count - 1;
+  undefine n.repair[n.repair_count];
+  n.invalidated := false;
+end;
+
+function flip_of(choice : 0..3) : flip_t;
+begin
+  switch choice
+    case 0: return FLIP_NONE;
+    case 1: return FLIP_TAG;
+    case 2: return FLIP_COPY0;
+  else
+    return FLIP_COPY1;
+  endswitch;
+end;
+
+-- A failure is drawn only where a read meets it in this cycle: a probe or
+-- hit in s1, or a scrub read chosen in an idle cycle
+function flip_applies(flip : flip_t; w : way_t; no_lanes : boolean) : boolean;
+var probe : boolean;
+var lane : lane_t;
+begin
+  if !c.line[w].valid | failing_words() >= FAULTS | c.repair_count > 0
+     | c.s2.op != OP_NONE then
+    return false;
+  endif;
+  if flip = FLIP_TAG & !TAG_FAULTS | flip = FLIP_COPY1 & FAULTY_COPIES < 2 then
+    return false;
+  endif;
+  if no_lanes & w = c.scrub then
+    return true;
+  endif;
+  if flip = FLIP_TAG then
+    return c.s1.op = OP_LOOKUP | c.s1.op = OP_INVALIDATE | c.s1.op = OP_REPLAY;
+  endif;
+  if flip = FLIP_COPY0 then lane := 0; else lane := 1; endif;
+  return c.s1.op = OP_LOOKUP & c.s1.lane[lane].valid & !c.line[w].tag_bad
+         & c.line[w].tag = c.s1.lane[lane].rec;
+end;
+
 procedure clear_fill(var f : fill_state_t);
 begin
   undefine f;
   f.valid := false;
+end;
+
+procedure clear_line(var l : line_t);
+begin
+  undefine l;
+  l.valid := false;
 end;
 
 procedure clear_s1(var s : s1_t);
@@ -164,21 +310,40 @@ begin
   s.op := OP_NONE;
 end;
 
+procedure clear_s2(var s : s2_t);
+begin
+  undefine s;
+  s.op := OP_NONE;
+end;
+
+-- A failing read marks the line it read, if the line is still there
+procedure mark_detected(var l : line_t; r : record_t);
+begin
+  if l.valid & l.rec = r & (l.data_bad[0] | l.data_bad[1]) then
+    l.detected := true;
+  endif;
+end;
+
 -- ============================================================================
 -- Clock
 -- ============================================================================
 
 -- Inputs for the cycle: lanes (0 none, 1 + record), an R completion
 -- (0 none, 1 + fill), its error flag and whether DRAM returned the data it
--- held at the AR handshake or at the R beat, and AR ready.
+-- held at the AR handshake or at the R beat, AR ready, and a failure met
+-- by a read in this cycle (0 none, else tag, copy 0 or copy 1, and its way).
 ruleset lane0 : 0..RECORDS; lane1 : 0..RECORDS; r_fill : 0..FILLS;
-        r_failed : boolean; r_early : boolean; ar_ready : boolean do
+        r_failed : boolean; r_early : boolean; ar_ready : boolean;
+        flip_choice : 0..FLIP_CHOICES; flip_way : 0..FLIP_WAYS-1 do
 rule "cycle"
   (lane0 != 0 | lane1 = 0)
+  & (lane1 = 0 | LANES = 2)
   & (r_fill != 0 | (!r_failed & !r_early))
   & (r_fill = 0 | outstanding(r_fill - 1))
+  & (flip_choice = 0 | flip_applies(flip_of(flip_choice), flip_way, lane0 = 0))
 ==>
 var n : cache_t;
+var flip : flip_t;
 var ids : array[lane_t] of id_t;
 var want : array[lane_t] of boolean;
 var hit : boolean;
@@ -193,23 +358,123 @@ var current : fill_t;
 var stale : boolean;
 var id_ok : boolean;
 var assigned : boolean;
+var read_way : way_t;
+var room : boolean;
+var repair_wants : boolean;
+var retry_ready : boolean;
+var any_hit : boolean;
+var flipped : boolean;
 begin
+  -- A failure is drawn when a read first meets it, in the cycle of that
+  -- read, so that lines with an unread failure do not multiply the states
+  flip := flip_of(flip_choice);
+  flipped := false;
+  if flip = FLIP_TAG
+     & (c.s1.op = OP_LOOKUP | c.s1.op = OP_INVALIDATE | c.s1.op = OP_REPLAY) then
+    flipped := true;
+    c.line[flip_way].tag_bad := true;
+    if c.s1.op = OP_LOOKUP then
+      c.line[flip_way].tag := c.s1.lane[0].rec;
+    endif;
+  elsif (flip = FLIP_COPY0 | flip = FLIP_COPY1) & c.s1.op = OP_LOOKUP then
+    for l : lane_t do
+      if !flipped & c.s1.lane[l].valid & (l = 0) = (flip = FLIP_COPY0)
+         & !c.line[flip_way].tag_bad & c.line[flip_way].tag = c.s1.lane[l].rec then
+        flipped := true;
+        c.line[flip_way].data_bad[l] := true;
+      endif;
+    endfor;
+  endif;
+
   n := c;
+
+  -- --------------------------------------------------------------------------
+  -- s2: data parity of hits and scrub reads
+  -- --------------------------------------------------------------------------
+
+  clear_s2(n.s2);
+
+  if c.s2.op = OP_LOOKUP then
+    for l : lane_t do
+      if c.s2.lane[l].valid then
+        if c.s2.lane[l].retried then
+          respond(c.s2.lane[l].id, c.s2.lane[l].rec, true, c.s2.lane[l].version, true);
+          push_repair(n, c.s2.lane[l].rec, false, c.s2.lane[l].id);
+        else
+          -- Discard the result and retry after the line's invalidation
+          push_repair(n, c.s2.lane[l].rec, true, c.s2.lane[l].id);
+        endif;
+        mark_detected(n.line[c.s2.lane[l].way], c.s2.lane[l].rec);
+      endif;
+    endfor;
+
+  elsif c.s2.op = OP_SCRUB then
+    if c.s2.tag_bad then
+      clear_line(n.line[c.s2.way]);
+    elsif c.s2.bad then
+      push_repair(n, c.s2.rec, false, 0);
+      mark_detected(n.line[c.s2.way], c.s2.rec);
+    endif;
+  endif;
 
   -- --------------------------------------------------------------------------
   -- s1
   -- --------------------------------------------------------------------------
 
+  -- Tag parity of every way of a probed set. A failing way does not hit and
+  -- is cleared.
+  if (c.s1.op = OP_LOOKUP | c.s1.op = OP_INVALIDATE | c.s1.op = OP_REPLAY)
+     & !TAG_UNCHECKED then
+    for w : way_t do
+      if c.line[w].valid & c.line[w].tag_bad then
+        clear_line(n.line[w]);
+      endif;
+    endfor;
+  endif;
+
   if c.s1.op = OP_LOOKUP then
+    n.s2.op := OP_LOOKUP;
+    any_hit := false;
+
     for l : lane_t do
       new_fill[l] := false;
+      undefine n.s2.lane[l];
+      n.s2.lane[l].valid := false;
       if c.s1.lane[l].valid then
         hit := false;
         for w : way_t do
-          if !hit & c.line[w].valid & c.line[w].rec = c.s1.lane[l].rec then
+          if !hit & c.line[w].valid & c.line[w].tag = c.s1.lane[l].rec
+             & (!c.line[w].tag_bad | TAG_UNCHECKED) then
             hit := true;
-            respond(c.s1.lane[l].id, c.line[w].rec, false, c.line[w].version);
+
+            -- A scrub read in this cycle takes the data RAM port address
+            read_way := w;
+            if SCRUB_BUSY & c.line[c.scrub].valid then
+              read_way := c.scrub;
+            endif;
+
+            if c.s1.lane[l].retried & c.line[read_way].detected then
+              error "retried lookup read the line that failed";
+            endif;
+            if c.s1.lane[l].retried then
+              error "retried lookup hits";
+            endif;
+            if c.line[read_way].data_bad[l] then
+              any_hit := true;
+              n.s2.lane[l].valid := true;
+              n.s2.lane[l].id := c.s1.lane[l].id;
+              n.s2.lane[l].rec := c.line[read_way].rec;
+              n.s2.lane[l].version := c.line[read_way].version;
+              n.s2.lane[l].way := read_way;
+              n.s2.lane[l].retried := c.s1.lane[l].retried;
+            else
+              respond(c.s1.lane[l].id, c.line[read_way].rec, false,
+                      c.line[read_way].version, false);
+            endif;
             n.lru := w;
+            if w = c.scrub & SCRUB_MOVES then
+              if c.scrub = WAYS - 1 then n.scrub := 0; else n.scrub := c.scrub + 1; endif;
+            endif;
           endif;
         endfor;
         if !hit then
@@ -256,23 +521,29 @@ begin
         endif;
       endif;
     endfor;
+    if !any_hit then
+      clear_s2(n.s2);
+    endif;
 
   elsif c.s1.op = OP_INVALIDATE then
     for w : way_t do
-      if c.line[w].valid & c.line[w].rec = c.s1.rec then
-        undefine n.line[w];
-        n.line[w].valid := false;
+      if c.line[w].valid & !c.line[w].tag_bad & c.line[w].tag = c.s1.rec then
+        clear_line(n.line[w]);
       endif;
     endfor;
-    for f : fill_t do
-      if c.fill[f].valid & c.fill[f].rec = c.s1.rec then
-        n.fill[f].stale := true;
-      endif;
-    endfor;
-    -- Done pulse: every lookup accepted from now on sees the new data
-    done_version[c.s1.rec] := dram[c.s1.rec];
-    invalidate_valid := false;
-    undefine invalidate_record;
+    if !c.s1.parity | !NO_STALE_MARK then
+      for f : fill_t do
+        if c.fill[f].valid & c.fill[f].rec = c.s1.rec then
+          n.fill[f].stale := true;
+        endif;
+      endfor;
+    endif;
+    if !c.s1.parity then
+      -- Done pulse: every lookup accepted from now on sees the new data
+      done_version[c.s1.rec] := dram[c.s1.rec];
+      invalidate_valid := false;
+      undefine invalidate_record;
+    endif;
 
   elsif c.s1.op = OP_REPLAY then
     if STALE_AT_S0 then
@@ -283,27 +554,42 @@ begin
     if c.s1.first & !stale & !c.fill[c.s1.fill].failed then
       present := false;
       for w : way_t do
-        if c.line[w].valid & c.line[w].rec = c.fill[c.s1.fill].rec then
+        if c.line[w].valid & !c.line[w].tag_bad & c.line[w].tag = c.fill[c.s1.fill].rec then
           present := true;
         endif;
       endfor;
       if !present | SKIP_PRESENT then
         victim := c.lru;
         for w : way_t do
-          if !c.line[w].valid then
+          if !c.line[w].valid | c.line[w].tag_bad then
             victim := w;
           endif;
         endfor;
+        clear_line(n.line[victim]);
         n.line[victim].valid := true;
+        n.line[victim].tag := c.fill[c.s1.fill].rec;
         n.line[victim].rec := c.fill[c.s1.fill].rec;
         n.line[victim].version := c.fill[c.s1.fill].version;
+        n.line[victim].tag_bad := false;
+        n.line[victim].data_bad[0] := false;
+        n.line[victim].data_bad[1] := false;
+        n.line[victim].detected := false;
         n.lru := victim;
       endif;
     endif;
     respond(c.s1.id, c.fill[c.s1.fill].rec, c.fill[c.s1.fill].failed,
-            c.fill[c.s1.fill].version);
+            c.fill[c.s1.fill].version, false);
     if c.s1.last then
       clear_fill(n.fill[c.s1.fill]);
+    endif;
+
+  elsif c.s1.op = OP_SCRUB then
+    if c.line[c.s1.way].valid then
+      n.s2.op := OP_SCRUB;
+      n.s2.way := c.s1.way;
+      n.s2.rec := c.line[c.s1.way].tag;
+      n.s2.tag_bad := c.line[c.s1.way].tag_bad;
+      n.s2.bad := c.line[c.s1.way].data_bad[0] | c.line[c.s1.way].data_bad[1];
     endif;
   endif;
 
@@ -329,6 +615,12 @@ begin
   if lane0 != 0 then lanes_new := lanes_new + 1; endif;
   if lane1 != 0 then lanes_new := lanes_new + 1; endif;
 
+  -- A queued repair holds back new lookups, so that its retry enters ahead
+  -- of them
+  repair_wants := c.repair_count > 0 & (!c.invalidated | RETRY_EARLY);
+  retry_ready := c.repair_count > 0 & c.repair[0].retry & (c.invalidated | RETRY_EARLY);
+  room := free_fills() >= s1_lanes() + 1 & WAITS - c.pool_used >= s1_lanes() + 1;
+
   clear_s1(n.s1);
   if replay_wants then
     n.fill[current].started := true;
@@ -353,11 +645,41 @@ begin
       undefine n.current;
     endif;
 
+  elsif RETRY_EARLY & retry_ready & room then
+    n.s1.op := OP_LOOKUP;
+    n.s1.lane[0].valid := true;
+    n.s1.lane[0].id := c.repair[0].id;
+    n.s1.lane[0].rec := c.repair[0].rec;
+    n.s1.lane[0].retried := true;
+    n.s1.lane[1].valid := false;
+    pop_repair(n);
+
+  elsif repair_wants then
+    n.s1.op := OP_INVALIDATE;
+    n.s1.rec := c.repair[0].rec;
+    n.s1.parity := true;
+    if c.repair[0].retry then
+      n.invalidated := true;
+    else
+      pop_repair(n);
+    endif;
+
   elsif invalidate_valid then
     n.s1.op := OP_INVALIDATE;
     n.s1.rec := invalidate_record;
+    n.s1.parity := false;
 
-  elsif lanes_new > 0
+  elsif retry_ready & (room | RETRY_UNCOUNTED) then
+    -- Retries enter on lane 0
+    n.s1.op := OP_LOOKUP;
+    n.s1.lane[0].valid := true;
+    n.s1.lane[0].id := c.repair[0].id;
+    n.s1.lane[0].rec := c.repair[0].rec;
+    n.s1.lane[0].retried := true;
+    n.s1.lane[1].valid := false;
+    pop_repair(n);
+
+  elsif lanes_new > 0 & c.repair_count = 0
         & free_fills() >= s1_lanes() + lanes_new
         & WAITS - c.pool_used >= s1_lanes() + lanes_new then
     -- Pick free request identities for the lanes
@@ -386,11 +708,37 @@ begin
           else
             n.s1.lane[l].rec := lane1 - 1;
           endif;
+          n.s1.lane[l].retried := false;
           requests[ids[l]].valid := true;
           requests[ids[l]].rec := n.s1.lane[l].rec;
           requests[ids[l]].min_version := done_version[n.s1.lane[l].rec];
         endif;
       endfor;
+    endif;
+  endif;
+
+  -- Scrub: idle tag-stage cycles only, invalid lines skipped. A read that
+  -- finds no failure changes nothing and is left out.
+  if n.s1.op = OP_NONE then
+    if flip != FLIP_NONE & !flipped & flip_way = c.scrub & n.line[c.scrub].valid
+       & !(n.line[c.scrub].tag_bad | n.line[c.scrub].data_bad[0]
+           | n.line[c.scrub].data_bad[1]) then
+      flipped := true;
+      if flip = FLIP_TAG then
+        n.line[c.scrub].tag_bad := true;
+      elsif flip = FLIP_COPY0 then
+        n.line[c.scrub].data_bad[0] := true;
+      else
+        n.line[c.scrub].data_bad[1] := true;
+      endif;
+    endif;
+    if n.line[c.scrub].valid
+       & (n.line[c.scrub].tag_bad | n.line[c.scrub].data_bad[0] | n.line[c.scrub].data_bad[1]) then
+      n.s1.op := OP_SCRUB;
+      n.s1.way := c.scrub;
+    endif;
+    if SCRUB_MOVES then
+      if c.scrub = WAYS - 1 then n.scrub := 0; else n.scrub := c.scrub + 1; endif;
     endif;
   endif;
 
@@ -444,13 +792,20 @@ end;
 
 invariant "no line older than its last invalidation"
   forall w : way_t do
-    c.line[w].valid -> c.line[w].version >= done_version[c.line[w].rec]
+    (c.line[w].valid & !c.line[w].tag_bad)
+    -> c.line[w].version >= done_version[c.line[w].rec]
   endforall;
 
 invariant "a record is held in one way at most"
   forall v : way_t do forall w : way_t do
-    (v != w & c.line[v].valid & c.line[w].valid) -> c.line[v].rec != c.line[w].rec
+    (v != w & c.line[v].valid & c.line[w].valid & !c.line[v].tag_bad & !c.line[w].tag_bad)
+    -> c.line[v].rec != c.line[w].rec
   endforall endforall;
+
+invariant "a passing tag names the line's record"
+  forall w : way_t do
+    (c.line[w].valid & !c.line[w].tag_bad) -> c.line[w].tag = c.line[w].rec
+  endforall;
 
 invariant "every open fill has a waiting lookup"
   forall f : fill_t do
@@ -459,7 +814,8 @@ invariant "every open fill has a waiting lookup"
   endforall;
 
 liveness "every lookup and invalidation completes"
-  !invalidate_valid & forall i : id_t do !requests[i].valid endforall;
+  !invalidate_valid & c.repair_count = 0
+  & forall i : id_t do !requests[i].valid endforall;
 
 -- ============================================================================
 -- Reset
@@ -469,7 +825,7 @@ startstate
 begin
   undefine c;
   for w : way_t do
-    c.line[w].valid := false;
+    clear_line(c.line[w]);
   endfor;
   c.lru := 0;
   for f : fill_t do
@@ -477,7 +833,11 @@ begin
   endfor;
   c.pool_used := 0;
   c.walking := false;
+  c.scrub := 0;
+  c.repair_count := 0;
+  c.invalidated := false;
   clear_s1(c.s1);
+  clear_s2(c.s2);
   for r : record_t do
     dram[r] := 0;
     done_version[r] := 0;
@@ -485,6 +845,7 @@ begin
   invalidate_valid := false;
   undefine invalidate_record;
   for i : id_t do
+    undefine requests[i];
     requests[i].valid := false;
   endfor;
 end;

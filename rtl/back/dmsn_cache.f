@@ -1,1 +1,4 @@
+dmsn_cache_repair.sv
+dmsn_cache_report.sv
+dmsn_cache_scrub.sv
 dmsn_cache.sv

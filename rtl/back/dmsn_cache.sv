@@ -32,7 +32,11 @@ module dmsn_cache
     input  logic                        axi_cache_last,
     input  logic                        axi_cache_error,
 
+    // Parity
+    input  logic           regs_cache_scrub_enable,
     output counter_steps_t cache_counts,
+    output causes_t        cache_causes,
+    output parity_event_t  cache_regs_parity_event,
 
     // Rate match
     output logic cache_ingress_fill_pending
@@ -49,6 +53,11 @@ module dmsn_cache
   localparam int WAIT_BITS = $clog2(WAITS);
   localparam int WAIT_COUNT_BITS = $clog2(WAITS + 1);
   localparam int FILL_COUNT_BITS = $clog2(FILLS + 1);
+  localparam int DATA_BITS = $bits(record_data_t);
+  localparam int DATA_WORDS = DATA_BITS / CACHE_PARITY_WORD_BITS;
+  localparam int STORED_BITS = DATA_BITS + DATA_WORDS;
+  localparam int REPAIRS = 8;
+  localparam int REPAIR_COUNT_BITS = $clog2(REPAIRS + 1);
 
   typedef logic [SET_BITS-1:0] set_t;
   typedef logic [WAY_BITS-1:0] way_t;
@@ -56,6 +65,7 @@ module dmsn_cache
   typedef logic [FILL_BITS-1:0] fill_t;
   typedef logic [WAIT_BITS-1:0] wait_t;
   typedef logic [2:0] lru_t;
+  typedef logic [DATA_WORDS-1:0] word_flags_t;
 
   typedef enum logic [1:0] {
     OP_NONE       = 2'd0,
@@ -89,9 +99,11 @@ module dmsn_cache
   // State
   // ==========================================================================
 
-  // Tags are flops without reset, cleared by the sweep after reset
+  // Tags are flops without reset, cleared by the sweep after reset. The
+  // parity bit makes every entry of tag, valid and parity XOR to zero.
   line_tag_t                           tag_q           [CACHE_SETS] [CACHE_WAYS];
   logic         [      CACHE_WAYS-1:0] tag_valid_q     [CACHE_SETS];
+  logic         [      CACHE_WAYS-1:0] tag_parity_q    [CACHE_SETS];
   lru_t                                lru_q           [CACHE_SETS];
 
   logic                                sweep_active_q;
@@ -126,6 +138,8 @@ module dmsn_cache
   // Stage s1
   op_e                                 s1_op_q;
   logic         [                 1:0] s1_valid_q;
+  logic                                s1_command_q;
+  logic                                s1_retry_q;
   lookup_t      [                 1:0] s1_lookup_q;
   fill_t                               s1_fill_q;
   logic                                s1_first_q;
@@ -135,7 +149,9 @@ module dmsn_cache
   logic         [                 1:0] s2_valid_q;
   logic                                s2_replay_q;
   logic                                s2_error_q;
+  logic                                s2_retry_q;
   lookup_t      [                 1:0] s2_lookup_q;
+  way_t         [                 1:0] s2_way_q;
   record_data_t                        s2_landing_q;
 
   // Output
@@ -165,39 +181,64 @@ module dmsn_cache
   assign cache_init_done = init_done_q;
 
   // ==========================================================================
-  // s0: arbitration between replay, invalidation and lookups
+  // s0: arbitration
   // ==========================================================================
 
-  logic        replay_any;
-  fill_t       replay_next;
-  logic        replay_start;
-  logic        replay_wants;
-  logic  [1:0] lanes_new;
-  logic  [1:0] lanes_s1;
-  logic        space_ok;
-  logic        lookup_take;
-  logic        invalidate_take;
-  logic        replay_take;
-  fill_t       replay_fill;
-  wait_t       replay_entry;
-  logic        replay_last;
+  // Replays go first, then parity invalidations, command invalidations,
+  // retried lookups and new lookups
+  logic                            replay_any;
+  fill_t                           replay_next;
+  logic                            replay_start;
+  logic                            replay_wants;
+  logic    [                  1:0] lanes_new;
+  logic    [                  1:0] lanes_s1;
+  logic                            space_ok;
+  logic                            retry_space_ok;
+  logic                            lookup_take;
+  logic                            invalidate_take;
+  logic                            replay_take;
+  logic                            repair_invalidate_take;
+  logic                            retry_take;
+  fill_t                           replay_fill;
+  wait_t                           replay_entry;
+  logic                            replay_last;
+
+  logic                            repair_valid;
+  logic                            repair_invalidated;
+  logic                            repair_retry;
+  lookup_t                         repair_lookup;
+  logic    [REPAIR_COUNT_BITS-1:0] repair_count;
+  logic                            repair_wants;
+  set_t                            scrub_set;
+  way_t                            scrub_way;
+  set_t                            scrub_load_set;
 
   assign replay_wants = walking_q || replay_any;
   assign lanes_new = 2'(tracker_cache_valid[0]) + 2'(tracker_cache_valid[1]);
   assign lanes_s1 = (s1_op_q == OP_LOOKUP) ? 2'(s1_valid_q[0]) + 2'(s1_valid_q[1]) : 2'd0;
 
   // Every lane in s1 and every new lane may miss, so each needs a fill entry
-  // and a waiting entry in reserve.
+  // and a waiting entry in reserve. A retried lookup waits for its own.
   assign space_ok = (fill_free_q >= FILL_COUNT_BITS'(lanes_s1) + FILL_COUNT_BITS'(lanes_new))
                  && (wait_free_q >= WAIT_COUNT_BITS'(lanes_s1) + WAIT_COUNT_BITS'(lanes_new));
+  assign retry_space_ok = (fill_free_q > FILL_COUNT_BITS'(lanes_s1))
+                       && (wait_free_q > WAIT_COUNT_BITS'(lanes_s1));
 
-  assign cache_command_invalidate_ready = init_done_q && !replay_wants;
+  // A queued repair holds back new lookups, so that its retry enters ahead
+  // of them and the queue stays within its depth.
+  assign repair_valid = (repair_count != '0);
+  assign repair_wants = repair_valid && !repair_invalidated;
+
+  assign cache_command_invalidate_ready = init_done_q && !replay_wants && !repair_wants;
   assign cache_tracker_ready = init_done_q && !replay_wants && !command_cache_invalidate_valid
-                            && space_ok;
+                            && !repair_valid && space_ok;
 
-  assign lookup_take = (tracker_cache_valid != 2'b00) && cache_tracker_ready;
-  assign invalidate_take = command_cache_invalidate_valid && cache_command_invalidate_ready;
   assign replay_take = init_done_q && replay_wants;
+  assign repair_invalidate_take = init_done_q && !replay_wants && repair_wants;
+  assign invalidate_take = command_cache_invalidate_valid && cache_command_invalidate_ready;
+  assign retry_take = init_done_q && !replay_wants && !command_cache_invalidate_valid
+                   && repair_invalidated && repair_retry && retry_space_ok;
+  assign lookup_take = (tracker_cache_valid != 2'b00) && cache_tracker_ready;
 
   assign replay_fill = walking_q ? walk_fill_q : replay_next;
   assign replay_entry = walking_q ? walk_entry_q : fill_head_q[replay_fill];
@@ -221,15 +262,22 @@ module dmsn_cache
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_op_q <= OP_NONE;
-      s1_valid_q <= '0;
+      s1_op_q      <= OP_NONE;
+      s1_valid_q   <= '0;
+      s1_command_q <= 1'b0;
+      s1_retry_q   <= 1'b0;
     end else begin
+      s1_command_q <= invalidate_take;
+      s1_retry_q   <= retry_take;
       if (replay_take) begin
         s1_op_q <= OP_REPLAY;
         s1_valid_q <= 2'b01;
-      end else if (invalidate_take) begin
+      end else if (repair_invalidate_take || invalidate_take) begin
         s1_op_q <= OP_INVALIDATE;
         s1_valid_q <= 2'b00;
+      end else if (retry_take) begin
+        s1_op_q <= OP_LOOKUP;
+        s1_valid_q <= 2'b01;
       end else if (lookup_take) begin
         s1_op_q <= OP_LOOKUP;
         s1_valid_q <= tracker_cache_valid;
@@ -241,39 +289,61 @@ module dmsn_cache
   end
 
   // The probe record of lane 0 is the lookup, the invalidated record or the
-  // record of the fill being replayed.
+  // record of the fill being replayed. A queued repair carries its record in
+  // the lookup it retries. An idle tag stage probes the scrub pointer's set,
+  // so that the scrub reads its tag entry through the lane 0 multiplexers.
   always_ff @(posedge clk) begin
     if (replay_take) begin
       s1_lookup_q[0] <= wait_lookup_q[replay_entry];
       s1_fill_q      <= replay_fill;
       s1_first_q     <= !walking_q;
       s1_last_q      <= replay_last;
+    end else if (repair_invalidate_take || retry_take) begin
+      s1_lookup_q[0] <= repair_lookup;
     end else if (invalidate_take) begin
       s1_lookup_q[0]        <= '0;
       s1_lookup_q[0].record <= command_cache_invalidate_record;
     end else if (lookup_take) begin
       s1_lookup_q <= tracker_cache_lookup;
+    end else begin
+      s1_lookup_q[0].record[SET_BITS-1:0] <= scrub_load_set;
     end
   end
 
   // ==========================================================================
-  // s1: tag compare
+  // s1: tag compare and tag parity
   // ==========================================================================
 
+  logic      [1:0]                 lane_probe;
   set_t      [1:0]                 probe_set;
   line_tag_t [1:0]                 probe_tag;
+  line_tag_t [1:0][CACHE_WAYS-1:0] set_tag;
+  logic      [1:0][CACHE_WAYS-1:0] set_valid;
+  logic      [1:0][CACHE_WAYS-1:0] set_parity;
+  logic      [1:0][CACHE_WAYS-1:0] way_sum;
+  logic      [1:0][CACHE_WAYS-1:0] way_bad;
   logic      [1:0][CACHE_WAYS-1:0] way_hit;
   logic      [1:0]                 hit;
   way_t      [1:0]                 hit_way;
 
+  // Replays and invalidations probe on lane 0
+  assign lane_probe = (s1_op_q == OP_LOOKUP) ? s1_valid_q : {1'b0, s1_op_q != OP_NONE};
+
+  // The parity of every way is checked beside its compare. A failing way
+  // does not hit and is cleared in the tag store below.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       probe_set[lane] = s1_lookup_q[lane].record[SET_BITS-1:0];
       probe_tag[lane] = s1_lookup_q[lane].record[RECORD_BITS-1:SET_BITS];
-      hit_way[lane]   = '0;
+      set_valid[lane] = tag_valid_q[probe_set[lane]];
+      set_parity[lane] = tag_parity_q[probe_set[lane]];
+      hit_way[lane] = '0;
       for (int way = 0; way < CACHE_WAYS; way++) begin
-        way_hit[lane][way] = tag_valid_q[probe_set[lane]][way]
-                          && (tag_q[probe_set[lane]][way] == probe_tag[lane]);
+        set_tag[lane][way] = tag_q[probe_set[lane]][way];
+        way_sum[lane][way] = ^set_tag[lane][way];
+        way_bad[lane][way] = way_sum[lane][way] ^ set_valid[lane][way] ^ set_parity[lane][way];
+        way_hit[lane][way] = set_valid[lane][way] && !way_bad[lane][way]
+                          && (set_tag[lane][way] == probe_tag[lane]);
         if (way_hit[lane][way]) begin
           hit_way[lane] = way_t'(way);
         end
@@ -388,8 +458,10 @@ module dmsn_cache
   // Another fill for the record may have installed it already, so install
   // only when the probe misses.
   assign install = replay_s1 && s1_first_q && !replay_stale && !replay_error && !hit[0];
+
+  // A way that fails parity is free for the install
   assign lru_set = lru_q[probe_set[0]];
-  assign valid_set = tag_valid_q[probe_set[0]];
+  assign valid_set = set_valid[0] & ~way_bad[0];
 
   always_comb begin
     install_way = lru_victim(lru_set);
@@ -403,11 +475,52 @@ module dmsn_cache
   assign landing_record = record_data_t'(landing_data);
 
   // ==========================================================================
+  // Scrub
+  // ==========================================================================
+
+  logic              scrub_read;
+  logic              scrub_tag_bad;
+  logic              scrub_data_bad;
+  set_t              scrub_check_set;
+  way_t              scrub_check_way;
+  record_t           scrub_check_record;
+  logic              scrub_pass;
+  word_flags_t [1:0] word_bad;
+
+  dmsn_cache_scrub u_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .scrub_enable  (regs_cache_scrub_enable && init_done_q),
+      .tag_stage_idle(s1_op_q == OP_NONE),
+      .repair_empty  (!repair_valid),
+      .scrub_set     (scrub_set),
+      .scrub_way     (scrub_way),
+      .scrub_load_set(scrub_load_set),
+      .line_valid    (tag_valid_q[scrub_set][scrub_way]),
+      .line_loaded   (probe_set[0] == scrub_set),
+      .line_tag      (set_tag[0][scrub_way]),
+      .line_parity   (set_parity[0][scrub_way]),
+      .scrub_read    (scrub_read),
+      .lookup_hit    (lane_lookup & hit),
+      .lookup_set    (probe_set),
+      .lookup_way_hit(way_hit),
+      .word_bad      (word_bad),
+      .check_tag_bad (scrub_tag_bad),
+      .check_data_bad(scrub_data_bad),
+      .check_set     (scrub_check_set),
+      .check_way     (scrub_check_way),
+      .check_record  (scrub_check_record),
+      .scrub_pass    (scrub_pass)
+  );
+
+  // ==========================================================================
   // Tag store
   // ==========================================================================
 
-  lru_t [1:0] lru_next;
-  lru_t       lru_base1;
+  lru_t [1:0]                 lru_next;
+  lru_t                       lru_base1;
+  logic [1:0][CACHE_WAYS-1:0] valid_next;
+  logic [1:0][CACHE_WAYS-1:0] parity_next;
 
   always_comb begin
     lru_next[0] = lru_touch(lru_set, hit_way[0]);
@@ -416,9 +529,34 @@ module dmsn_cache
     lru_next[1] = lru_touch(lru_base1, hit_way[1]);
   end
 
+  // Each probing lane writes back its set's valid and parity row, with the
+  // failing ways cleared under fresh parity. Lane 0 also carries the
+  // invalidation and the install, which wins over a clear of its way.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      valid_next[lane]  = set_valid[lane] & ~way_bad[lane];
+      parity_next[lane] = (set_parity[lane] & ~way_bad[lane]) | (way_sum[lane] & way_bad[lane]);
+    end
+    if (invalidate_s1 && hit[0]) begin
+      valid_next[0][hit_way[0]]  = 1'b0;
+      parity_next[0][hit_way[0]] = ^probe_tag[0];
+    end
+    if (install) begin
+      valid_next[0][install_way]  = 1'b1;
+      parity_next[0][install_way] = !(^probe_tag[0]);
+    end
+  end
+
+  // Lane 1 probes only with a lookup, never beside an install, and on a
+  // shared set both lanes write the same row. A scrub clear comes first so
+  // that the row writes win.
   always_ff @(posedge clk) begin
     if (sweep_active_q) begin
+      for (int way = 0; way < CACHE_WAYS; way++) begin
+        tag_q[sweep_set_q][way] <= '0;
+      end
       tag_valid_q[sweep_set_q] <= '0;
+      tag_parity_q[sweep_set_q] <= '0;
       lru_q[sweep_set_q] <= '0;
     end else begin
       if (lane_lookup[0] && hit[0]) begin
@@ -427,11 +565,17 @@ module dmsn_cache
       if (lane_lookup[1] && hit[1]) begin
         lru_q[probe_set[1]] <= lru_next[1];
       end
-      if (invalidate_s1 && hit[0]) begin
-        tag_valid_q[probe_set[0]][hit_way[0]] <= 1'b0;
+      if (scrub_tag_bad) begin
+        tag_valid_q[scrub_check_set][scrub_check_way] <= 1'b0;
+        tag_parity_q[scrub_check_set][scrub_check_way] <= ^scrub_check_record[RECORD_BITS-1:SET_BITS];
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_probe[lane]) begin
+          tag_valid_q[probe_set[lane]]  <= valid_next[lane];
+          tag_parity_q[probe_set[lane]] <= parity_next[lane];
+        end
       end
       if (install) begin
-        tag_valid_q[probe_set[0]][install_way] <= 1'b1;
         tag_q[probe_set[0]][install_way] <= probe_tag[0];
         lru_q[probe_set[0]] <= lru_touch(lru_set, install_way);
       end
@@ -442,26 +586,58 @@ module dmsn_cache
   // Data RAM
   // ==========================================================================
 
-  logic [1:0]                           ram_read;
-  logic [1:0][    CACHE_INDEX_BITS-1:0] ram_read_address;
-  logic [1:0][$bits(record_data_t)-1:0] ram_read_data;
+  logic        [          1:0]                       ram_read;
+  logic        [          1:0][CACHE_INDEX_BITS-1:0] ram_read_address;
+  logic        [          1:0][     STORED_BITS-1:0] ram_read_data;
+  logic        [DATA_BITS-1:0]                       landing_bits;
+  word_flags_t                                       landing_parity;
+  logic        [          1:0]                       data_bad;
 
-  assign ram_read = lane_lookup & hit;
-  assign ram_read_address[0] = {probe_set[0], hit_way[0]};
-  assign ram_read_address[1] = {probe_set[1], hit_way[1]};
+  // The scrub reads both copies in idle tag-stage cycles. The address
+  // select is the idle decode alone, to keep it off the compare path.
+  assign ram_read = (lane_lookup & hit) | {2{scrub_read}};
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      ram_read_address[lane] = (s1_op_q == OP_NONE) ? {scrub_set, scrub_way}
+                                                    : {probe_set[lane], hit_way[lane]};
+    end
+  end
+
+  // Stored word: parity of each 64-bit word above the record
+  assign landing_bits = DATA_BITS'(landing_record);
+
+  always_comb begin
+    for (int word = 0; word < DATA_WORDS; word++) begin
+      landing_parity[word] = ^landing_bits[word*CACHE_PARITY_WORD_BITS+:CACHE_PARITY_WORD_BITS];
+    end
+  end
 
   dmsn_ram_2r1w #(
       .DEPTH(CACHE_RECORDS),
-      .WIDTH($bits(record_data_t))
+      .WIDTH(STORED_BITS)
   ) u_data (
       .clk          (clk),
       .write_enable (install),
       .write_address({probe_set[0], install_way}),
-      .write_data   ($bits(record_data_t)'(landing_record)),
+      .write_data   ({landing_parity, landing_bits}),
       .read_enable  (ram_read),
       .read_address (ram_read_address),
       .read_data    (ram_read_data)
   );
+
+  // Check at the RAM output, beside the lane register
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      for (int word = 0; word < DATA_WORDS; word++) begin
+        word_bad[port][word] = ^{
+          ram_read_data[port][DATA_BITS+word],
+          ram_read_data[port][word*CACHE_PARITY_WORD_BITS+:CACHE_PARITY_WORD_BITS]
+        };
+      end
+      data_bad[port] = (word_bad[port] != '0);
+    end
+  end
 
   // ==========================================================================
   // Landing buffers: one slot per fill, one bank per kept beat
@@ -670,25 +846,39 @@ module dmsn_cache
   // s2 and output
   // ==========================================================================
 
-  logic done_q;
+  logic       done_q;
+  logic [1:0] lane_checked;
+  logic [1:0] lane_failed;
+  logic [1:0] first_failed;
+  logic [1:0] hard_failed;
+
+  // A lookup answered from the RAM that fails its check is dropped and
+  // retried. A retried lookup that fails again goes out with the error flag.
+  assign lane_checked = s2_replay_q ? 2'b00 : s2_valid_q;
+  assign lane_failed  = lane_checked & data_bad;
+  assign first_failed = s2_retry_q ? 2'b00 : lane_failed;
+  assign hard_failed  = s2_retry_q ? lane_failed : 2'b00;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q   <= '0;
       s2_replay_q  <= 1'b0;
+      s2_retry_q   <= 1'b0;
       done_q       <= 1'b0;
       lane_valid_q <= '0;
     end else begin
       s2_valid_q   <= replay_s1 ? 2'b01 : (lane_lookup & hit);
       s2_replay_q  <= replay_s1;
-      done_q       <= invalidate_s1;
-      lane_valid_q <= s2_valid_q;
+      s2_retry_q   <= s1_retry_q;
+      done_q       <= invalidate_s1 && s1_command_q;
+      lane_valid_q <= s2_valid_q & ~first_failed;
     end
   end
 
   always_ff @(posedge clk) begin
     if (replay_s1 || lane_lookup != 2'b00) begin
       s2_lookup_q <= s1_lookup_q;
+      s2_way_q    <= hit_way;
       s2_error_q  <= replay_s1 && replay_error;
     end
     if (replay_s1) begin
@@ -697,8 +887,9 @@ module dmsn_cache
     for (int lane = 0; lane < 2; lane++) begin
       if (s2_valid_q[lane]) begin
         lane_lookup_q[lane] <= s2_lookup_q[lane];
-        lane_error_q[lane]  <= s2_replay_q && s2_error_q;
-        lane_data_q[lane]   <= s2_replay_q ? s2_landing_q : record_data_t'(ram_read_data[lane]);
+        lane_error_q[lane] <= (s2_replay_q && s2_error_q) || hard_failed[lane];
+        lane_data_q[lane]   <= s2_replay_q ? s2_landing_q
+                                           : record_data_t'(ram_read_data[lane][DATA_BITS-1:0]);
       end
     end
   end
@@ -714,27 +905,77 @@ module dmsn_cache
   assign cache_command_invalidate_done = done_q;
 
   // ==========================================================================
-  // Counters
+  // Repair queue
   // ==========================================================================
 
-  logic [1:0] hits_q;
-  logic [1:0] misses_q;
+  logic    [1:0] repair_push;
+  logic    [1:0] repair_push_retry;
+  lookup_t [1:0] repair_push_lookup;
+  logic          scrub_invalidate;
+  lookup_t       scrub_lookup;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hits_q   <= '0;
-      misses_q <= '0;
-    end else begin
-      hits_q   <= 2'(lane_lookup[0] && hit[0]) + 2'(lane_lookup[1] && hit[1]);
-      misses_q <= 2'(lane_miss[0]) + 2'(lane_miss[1]);
-    end
-  end
+  // A scrub check never meets a lookup check, because the scrub reads only
+  // in idle tag-stage cycles, so the two share slot 0
+  assign scrub_invalidate = scrub_data_bad;
 
   always_comb begin
-    cache_counts = '0;
-    cache_counts[COUNT_CACHE_HITS] = COUNT_STEP_BITS'(hits_q);
-    cache_counts[COUNT_CACHE_MISSES] = COUNT_STEP_BITS'(misses_q);
+    scrub_lookup = '0;
+    scrub_lookup.record = scrub_check_record;
+    repair_push[0] = lane_failed[0] || scrub_invalidate;
+    repair_push_retry[0] = first_failed[0];
+    repair_push_lookup[0] = lane_failed[0] ? s2_lookup_q[0] : scrub_lookup;
+    repair_push[1] = lane_failed[1];
+    repair_push_retry[1] = first_failed[1];
+    repair_push_lookup[1] = s2_lookup_q[1];
   end
+
+  dmsn_cache_repair #(
+      .DEPTH(REPAIRS)
+  ) u_repair (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .push              (repair_push),
+      .push_retry        (repair_push_retry),
+      .push_lookup       (repair_push_lookup),
+      .repair_invalidated(repair_invalidated),
+      .repair_retry      (repair_retry),
+      .repair_lookup     (repair_lookup),
+      .repair_count      (repair_count),
+      .invalidate_take   (repair_invalidate_take),
+      .retry_take        (retry_take)
+  );
+
+  // ==========================================================================
+  // Counters, causes and parity log
+  // ==========================================================================
+
+  record_t [1:0] checked_record;
+
+  assign checked_record[0] = s2_lookup_q[0].record;
+  assign checked_record[1] = s2_lookup_q[1].record;
+
+  dmsn_cache_report u_report (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .lane_miss              (lane_miss),
+      .lane_probe             (lane_probe),
+      .probe_set              (probe_set),
+      .way_bad                (way_bad),
+      .lane_checked           (lane_checked),
+      .lane_failed            (lane_failed),
+      .hard_failed            (hard_failed),
+      .checked_record         (checked_record),
+      .checked_way            (s2_way_q),
+      .word_bad               (word_bad),
+      .scrub_tag_bad          (scrub_tag_bad),
+      .scrub_data_bad         (scrub_data_bad),
+      .scrub_set              (scrub_check_set),
+      .scrub_way              (scrub_check_way),
+      .scrub_pass             (scrub_pass),
+      .cache_counts           (cache_counts),
+      .cache_causes           (cache_causes),
+      .cache_regs_parity_event(cache_regs_parity_event)
+  );
 
   // Record fills in flight
   always_ff @(posedge clk or negedge rst_n) begin

@@ -30,6 +30,20 @@ BEAT_BYTES = 32
 RING_ID = 63
 HIT_LATENCY = 3
 
+CACHE_WAYS = 4
+DATA_BITS = 8 * KEPT_BYTES
+PARITY_WORD_BITS = 64
+DATA_WORDS = DATA_BITS // PARITY_WORD_BITS
+
+# Parity log fields and codes, as in parity_event_t
+LOCATION_BITS = 16
+ARRAY_NAMES = ("filter", "shadow", "cache_tag", "cache_data")
+KIND_NAMES = ("on_use", "by_scrub", "hard", "on_set")
+
+# s1 operation codes of the cache
+OP_NONE = 0
+OP_INVALIDATE = 2
+
 
 def pack_lookup(uid, lane, record):
     """Lookup fields: the candidate id spreads over entry, tag and end_pos,
@@ -114,6 +128,9 @@ class CacheBench:
         self.last_burst = None
         self.active = []
         self.timed = collections.defaultdict(list)
+        self.parity_events = []
+        self.parity_error_keys = set()
+        self.pass_cycles = []
 
     # ------------------------------------------------------------------
     # Stimulus
@@ -147,6 +164,7 @@ class CacheBench:
         dut.lookup_1.value = 0
         dut.invalidate_valid.value = 0
         dut.invalidate_record.value = 0
+        dut.scrub_enable.value = 1
         dut.ring_valid.value = 0
         dut.ring_addr.value = 0
         dut.ring_len.value = 0
@@ -281,6 +299,20 @@ class CacheBench:
         self.counts["reads"] += int(dut.dram_reads.value)
         self.counts["errors"] += int(dut.dram_errors.value)
         self.counts["error_cause"] += int(dut.dram_error_cause.value)
+        self.counts["tag_parity"] += int(dut.tag_parity_errors.value)
+        self.counts["data_parity"] += int(dut.data_parity_errors.value)
+        if int(dut.scrub_passes.value):
+            self.counts["scrubs"] += int(dut.scrub_passes.value)
+            self.pass_cycles.append(self.cycle)
+        self.counts["corrected"] += int(dut.parity_corrected.value)
+        self.counts["hard"] += int(dut.parity_hard.value)
+        event = int(dut.parity_event.value)
+        if event >> (LOCATION_BITS + 4):
+            self.parity_events.append(dict(
+                cycle=self.cycle,
+                array=ARRAY_NAMES[(event >> (LOCATION_BITS + 2)) & 3],
+                kind=KIND_NAMES[(event >> LOCATION_BITS) & 3],
+                location=event & ((1 << LOCATION_BITS) - 1)))
 
     def take_ar(self):
         dut = self.dut
@@ -327,7 +359,9 @@ class CacheBench:
         error = int(getattr(dut, f"result_error_{lane}").value)
         data = int(getattr(dut, f"result_data_{lane}").value).to_bytes(KEPT_BYTES, "little")
         version = None
-        if error:
+        if error and key in self.parity_error_keys:
+            self.counts["parity_flagged"] += 1
+        elif error:
             if not any(c >= expect["accepted"] for c in self.completed_errors[record]):
                 self.errors.append(f"cycle {self.cycle}: result {key} error without an error read")
         else:
@@ -343,3 +377,69 @@ class CacheBench:
         self.responses.append(dict(key=key, record=record, lane=lane, latency=latency,
                                    error=error, version=version, cycle=self.cycle,
                                    accepted=expect["accepted"]))
+
+    # ------------------------------------------------------------------
+    # Backdoor to the tag and data arrays
+    # ------------------------------------------------------------------
+
+    @staticmethod
+    def set_of(record):
+        return record % CACHE_SETS
+
+    @staticmethod
+    def tag_of(record):
+        return record // CACHE_SETS
+
+    @staticmethod
+    def location(set_index, way, word=0):
+        return (set_index << 6) | (way << 4) | word
+
+    def tag_entry(self, set_index, way):
+        cache = self.dut.u_cache
+        tag = int(cache.tag_q[set_index][way].value)
+        valid = (int(cache.tag_valid_q[set_index].value) >> way) & 1
+        parity = (int(cache.tag_parity_q[set_index].value) >> way) & 1
+        return tag, valid, parity
+
+    def write_tag_entry(self, set_index, way, tag=None, valid=None, parity=None):
+        cache = self.dut.u_cache
+        if tag is not None:
+            cache.tag_q[set_index][way].value = tag
+        for handle, bit in ((cache.tag_valid_q, valid), (cache.tag_parity_q, parity)):
+            if bit is not None:
+                word = int(handle[set_index].value)
+                handle[set_index].value = (word & ~(1 << way)) | (bit << way)
+
+    def entry_even(self, set_index, way):
+        tag, valid, parity = self.tag_entry(set_index, way)
+        return (bin(tag).count("1") + valid + parity) % 2 == 0
+
+    def way_of(self, record):
+        """Way of the valid line that holds record, or None."""
+        set_index = self.set_of(record)
+        for way in range(CACHE_WAYS):
+            tag, valid, _ = self.tag_entry(set_index, way)
+            if valid and tag == self.tag_of(record):
+                return way
+        return None
+
+    def data_word(self, set_index, way, copy):
+        memory = self.dut.u_cache.u_data.g_copy[copy].u_copy.g_flops.memory
+        return memory[set_index * CACHE_WAYS + way]
+
+    def flip_data(self, set_index, way, bit, copies=(0, 1)):
+        for copy in copies:
+            handle = self.data_word(set_index, way, copy)
+            handle.value = int(handle.value) ^ (1 << bit)
+
+    def flip_tag(self, set_index, way, field, bit=0):
+        tag, valid, parity = self.tag_entry(set_index, way)
+        if field == "tag":
+            self.write_tag_entry(set_index, way, tag=tag ^ (1 << bit))
+        elif field == "valid":
+            self.write_tag_entry(set_index, way, valid=valid ^ 1)
+        else:
+            self.write_tag_entry(set_index, way, parity=parity ^ 1)
+
+    def scrub(self, enable):
+        self.dut.scrub_enable.value = int(enable)

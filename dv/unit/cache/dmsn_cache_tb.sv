@@ -64,7 +64,16 @@ module dmsn_cache_tb
     output logic [COUNT_STEP_BITS-1:0] cache_misses,
     output logic [COUNT_STEP_BITS-1:0] dram_reads,
     output logic [COUNT_STEP_BITS-1:0] dram_errors,
-    output logic                       dram_error_cause
+    output logic                       dram_error_cause,
+
+    // Parity
+    input  logic                             scrub_enable,
+    output logic [      COUNT_STEP_BITS-1:0] tag_parity_errors,
+    output logic [      COUNT_STEP_BITS-1:0] data_parity_errors,
+    output logic [      COUNT_STEP_BITS-1:0] scrub_passes,
+    output logic                             parity_corrected,
+    output logic                             parity_hard,
+    output logic [$bits(parity_event_t)-1:0] parity_event
 );
 
   lookup_t        [              1:0] tracker_cache_lookup;
@@ -82,6 +91,8 @@ module dmsn_cache_tb
   logic                               cache_ingress_fill_pending;
   counter_steps_t                     axi_counts;
   causes_t                            axi_causes;
+  causes_t                            cache_causes;
+  parity_event_t                      cache_regs_parity_event;
 
   assign tracker_cache_lookup[0] = lookup_t'(lookup_0);
   assign tracker_cache_lookup[1] = lookup_t'(lookup_1);
@@ -107,7 +118,10 @@ module dmsn_cache_tb
       .axi_cache_data                 (axi_cache_data),
       .axi_cache_last                 (axi_cache_last),
       .axi_cache_error                (axi_cache_error),
+      .regs_cache_scrub_enable        (scrub_enable),
       .cache_counts                   (cache_counts),
+      .cache_causes                   (cache_causes),
+      .cache_regs_parity_event        (cache_regs_parity_event),
       .cache_ingress_fill_pending     (cache_ingress_fill_pending)
   );
 
@@ -151,19 +165,26 @@ module dmsn_cache_tb
       .axi_causes         (axi_causes)
   );
 
-  assign result_valid_0   = cache_compare_lane[0].valid;
-  assign result_lookup_0  = cache_compare_lane[0].lookup;
-  assign result_error_0   = cache_compare_lane[0].error;
-  assign result_data_0    = cache_compare_lane[0].data;
-  assign result_valid_1   = cache_compare_lane[1].valid;
-  assign result_lookup_1  = cache_compare_lane[1].lookup;
-  assign result_error_1   = cache_compare_lane[1].error;
-  assign result_data_1    = cache_compare_lane[1].data;
+  assign result_valid_0     = cache_compare_lane[0].valid;
+  assign result_lookup_0    = cache_compare_lane[0].lookup;
+  assign result_error_0     = cache_compare_lane[0].error;
+  assign result_data_0      = cache_compare_lane[0].data;
+  assign result_valid_1     = cache_compare_lane[1].valid;
+  assign result_lookup_1    = cache_compare_lane[1].lookup;
+  assign result_error_1     = cache_compare_lane[1].error;
+  assign result_data_1      = cache_compare_lane[1].data;
 
-  assign cache_hits       = cache_counts[COUNT_CACHE_HITS];
-  assign cache_misses     = cache_counts[COUNT_CACHE_MISSES];
-  assign dram_reads       = axi_counts[COUNT_DRAM_READS];
-  assign dram_errors      = axi_counts[COUNT_DRAM_ERRORS];
-  assign dram_error_cause = axi_causes[CAUSE_DRAM_ERROR];
+  assign cache_hits         = cache_counts[COUNT_CACHE_HITS];
+  assign cache_misses       = cache_counts[COUNT_CACHE_MISSES];
+  assign dram_reads         = axi_counts[COUNT_DRAM_READS];
+  assign dram_errors        = axi_counts[COUNT_DRAM_ERRORS];
+  assign dram_error_cause   = axi_causes[CAUSE_DRAM_ERROR];
+
+  assign tag_parity_errors  = cache_counts[COUNT_CACHE_TAG_PARITY];
+  assign data_parity_errors = cache_counts[COUNT_CACHE_DATA_PARITY];
+  assign scrub_passes       = cache_counts[COUNT_CACHE_SCRUBS];
+  assign parity_corrected   = cache_causes[CAUSE_PARITY_CORRECTED];
+  assign parity_hard        = cache_causes[CAUSE_PARITY_HARD];
+  assign parity_event       = cache_regs_parity_event;
 
 endmodule

@@ -2,6 +2,9 @@
 ../../../rtl/dmsn_pkg.sv
 ../../../rtl/common/dmsn_ram_1r1w.sv
 ../../../rtl/common/dmsn_ram_2r1w.sv
+../../../rtl/back/dmsn_cache_repair.sv
+../../../rtl/back/dmsn_cache_report.sv
+../../../rtl/back/dmsn_cache_scrub.sv
 ../../../rtl/back/dmsn_cache.sv
 ../../../rtl/control/dmsn_axi_read.sv
 ../../../rtl/checkers/dmsn_handshake_checker.sv
