@@ -108,6 +108,7 @@ module dmsn_top
 
   // Counters and interrupt causes
   counter_steps_t ingress_counts;
+  counter_steps_t bloom_counts;
   counter_steps_t collector_counts;
   counter_steps_t tracker_counts;
   counter_steps_t cache_counts;
@@ -116,10 +117,16 @@ module dmsn_top
   counter_steps_t axi_counts;
   counter_steps_t all_counts;
   causes_t        ingress_causes;
+  causes_t        bloom_causes;
   causes_t        tracker_causes;
+  causes_t        cache_causes;
   causes_t        command_causes;
   causes_t        axi_causes;
   causes_t        all_causes;
+
+  // Parity errors
+  parity_event_t  bloom_regs_parity_event;
+  parity_event_t  cache_regs_parity_event;
 
   // Front pipeline
   logic           ingress_window_valid;
@@ -236,6 +243,8 @@ module dmsn_top
   logic           command_bloom_write_valid;
   filter_write_t  command_bloom_write;
   logic           bloom_command_write_ready;
+  logic           bloom_command_set_done;
+  logic           bloom_command_set_failed;
   logic           command_tracker_valid;
   bucket_request_t command_tracker_request;
   logic           tracker_command_ready;
@@ -398,9 +407,15 @@ module dmsn_top
       .bloom_command_write_ready (bloom_command_write_ready),
       .bloom_family              (bloom_family),
       .bloom_holds               (bloom_holds),
+      .bloom_command_set_done    (bloom_command_set_done),
+      .bloom_command_set_failed  (bloom_command_set_failed),
       .bloom_collector_valid     (bloom_collector_valid),
       .bloom_collector_beat      (bloom_collector_beat),
-      .bloom_collector_hit       (bloom_collector_hit)
+      .bloom_collector_hit       (bloom_collector_hit),
+      .regs_bloom_scrub_enable   (regs_config.scrub_enable),
+      .bloom_counts              (bloom_counts),
+      .bloom_causes              (bloom_causes),
+      .bloom_regs_parity_event   (bloom_regs_parity_event)
   );
 
   dmsn_collector u_collector (
@@ -500,7 +515,10 @@ module dmsn_top
       .axi_cache_data                  (axi_cache_data),
       .axi_cache_last                  (axi_cache_last),
       .axi_cache_error                 (axi_cache_error),
+      .regs_cache_scrub_enable         (regs_config.scrub_enable),
       .cache_counts                    (cache_counts),
+      .cache_causes                    (cache_causes),
+      .cache_regs_parity_event         (cache_regs_parity_event),
       .cache_ingress_fill_pending      (cache_ingress_fill_pending)
   );
 
@@ -580,6 +598,8 @@ module dmsn_top
       .command_bloom_write_valid       (command_bloom_write_valid),
       .command_bloom_write             (command_bloom_write),
       .bloom_command_write_ready       (bloom_command_write_ready),
+      .bloom_command_set_done          (bloom_command_set_done),
+      .bloom_command_set_failed        (bloom_command_set_failed),
       .command_tracker_valid           (command_tracker_valid),
       .command_tracker_request         (command_tracker_request),
       .tracker_command_ready           (tracker_command_ready),
@@ -636,9 +656,10 @@ module dmsn_top
       .axi_causes         (axi_causes)
   );
 
-  assign all_counts = ingress_counts | collector_counts | tracker_counts | cache_counts
-                    | release_counts | command_counts | axi_counts;
-  assign all_causes = ingress_causes | tracker_causes | command_causes | axi_causes;
+  assign all_counts = ingress_counts | bloom_counts | collector_counts | tracker_counts
+                    | cache_counts | release_counts | command_counts | axi_counts;
+  assign all_causes = ingress_causes | bloom_causes | tracker_causes | cache_causes
+                    | command_causes | axi_causes;
 
   dmsn_regs u_regs (
       .clk                     (clk),
@@ -675,6 +696,8 @@ module dmsn_top
       .reassembly_regs_status  (reassembly_regs_status),
       .counts                  (all_counts),
       .causes                  (all_causes),
+      .bloom_regs_parity_event (bloom_regs_parity_event),
+      .cache_regs_parity_event (cache_regs_parity_event),
       .irq                     (irq)
   );
 

@@ -35,7 +35,19 @@ module dmsn_top_checker
     input logic           [     BEAT_BITS-1:0] m_axis_tdata,
     input logic                                m_axis_tready,
     input logic                                m_axis_tlast,
-    input logic           [TUSER_OUT_BITS-1:0] m_axis_tuser
+    input logic           [TUSER_OUT_BITS-1:0] m_axis_tuser,
+    input logic                                set_done,
+    input logic                                set_failed,
+    input parity_event_t                       bloom_regs_parity_event,
+    input parity_event_t                       cache_regs_parity_event,
+    input logic                                scrub_enable,
+    input counter_steps_t                      ingress_counts,
+    input counter_steps_t                      bloom_counts,
+    input counter_steps_t                      collector_counts,
+    input counter_steps_t                      tracker_counts,
+    input counter_steps_t                      cache_counts,
+    input counter_steps_t                      release_counts,
+    input counter_steps_t                      axi_counts
 );
 
   // ==========================================================================
@@ -94,6 +106,63 @@ module dmsn_top_checker
   delete_during_fill :
   cover property (@(posedge clk) disable iff (!reset_n)
     executing_q && (descriptor_opcode == 8'(OP_DELETE)) && fill_turned_stale);
+
+  // ==========================================================================
+  // Counter steps
+  // ==========================================================================
+
+  // The units' steps are ORed into the counters, which is exact only while
+  // every counter steps from one unit in a cycle
+  localparam int COUNT_SOURCES = 8;
+
+  counter_steps_t [COUNT_SOURCES-1:0] unit_counts;
+  logic [int'(COUNTERS)-1:0] counts_shared;
+
+  assign unit_counts = {
+    ingress_counts,
+    bloom_counts,
+    collector_counts,
+    tracker_counts,
+    cache_counts,
+    release_counts,
+    command_counts,
+    axi_counts
+  };
+
+  always_comb begin
+    for (int n = 0; n < COUNTERS; n++) begin
+      logic [COUNT_SOURCES-1:0] stepping;
+      for (int u = 0; u < COUNT_SOURCES; u++) begin
+        stepping[u] = unit_counts[u][n] != '0;
+      end
+      counts_shared[n] = !$onehot0(stepping);
+    end
+  end
+
+  counts_from_one_unit :
+  assert property (@(posedge clk) disable iff (!reset_n) counts_shared == '0);
+
+  // ==========================================================================
+  // Parity
+  // ==========================================================================
+
+  set_refused_under_traffic :
+  cover property (@(posedge clk) disable iff (!reset_n) set_done && set_failed && front_busy);
+
+  parity_events_in_one_cycle :
+  cover property (@(posedge clk) disable iff (!reset_n)
+    bloom_regs_parity_event.valid && cache_regs_parity_event.valid);
+
+  filter_event_under_traffic :
+  cover property (@(posedge clk) disable iff (!reset_n)
+    bloom_regs_parity_event.valid && front_busy);
+
+  cache_event_during_fill :
+  cover property (@(posedge clk) disable iff (!reset_n)
+    cache_regs_parity_event.valid && (fill_valid_q != '0));
+
+  scrub_off_under_traffic :
+  cover property (@(posedge clk) disable iff (!reset_n) init_done && !scrub_enable && front_busy);
 
   // ==========================================================================
   // Reset
@@ -248,5 +317,17 @@ bind dmsn_top dmsn_top_checker u_top_checker (
     .m_axis_tdata              (m_axis_tdata),
     .m_axis_tready             (m_axis_tready),
     .m_axis_tlast              (m_axis_tlast),
-    .m_axis_tuser              (m_axis_tuser)
+    .m_axis_tuser              (m_axis_tuser),
+    .set_done                  (bloom_command_set_done),
+    .set_failed                (bloom_command_set_failed),
+    .bloom_regs_parity_event   (bloom_regs_parity_event),
+    .cache_regs_parity_event   (cache_regs_parity_event),
+    .scrub_enable              (regs_config.scrub_enable),
+    .ingress_counts            (ingress_counts),
+    .bloom_counts              (bloom_counts),
+    .collector_counts          (collector_counts),
+    .tracker_counts            (tracker_counts),
+    .cache_counts              (cache_counts),
+    .release_counts            (release_counts),
+    .axi_counts                (axi_counts)
 );
