@@ -46,6 +46,7 @@ KEY_STATUS = 0x05C
 HOLD_WINDOW = 0x060
 HOLD_LIMIT = 0x064
 REASSEMBLY_STATUS = 0x068
+PARITY_LOG = 0x06C
 COUNTER_BASE = 0x100
 KEY_BASE = {FAMILY_A: 0x200, FAMILY_B: 0x280}
 
@@ -54,18 +55,36 @@ CTRL_FIRST_MATCH = 0x2
 CTRL_ENGINE = 0x4
 CTRL_RESTART = 0x8
 CTRL_REASSEMBLY = 0x10
+CTRL_SCRUB = 0x20
 
 ENGINE_STOPPED = 3
 CAUSE_DESCRIPTOR_FAILED = 0x2
+CAUSE_PARITY_CORRECTED = 0x20
+CAUSE_PARITY_HARD = 0x40
 
 COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", "BUCKET_HITS",
             "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS", "DRAM_ERRORS",
             "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS", "OVERSIZE_PACKETS",
             "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS",
-            *COUNTER_NAMES)
+            *COUNTER_NAMES, "PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD",
+            "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS")
 
 TABLE_BASE = 0x1000_0000
 RING_BASE = 0x2000_0000
+
+# PARITY_LOG fields
+LOG_VALID = 1 << 31
+LOG_OVERFLOW = 1 << 30
+ARRAY_FILTER = 0
+ARRAY_SHADOW = 1
+ARRAY_CACHE_TAG = 2
+ARRAY_CACHE_DATA = 3
+KIND_ON_USE = 0
+KIND_BY_SCRUB = 1
+KIND_HARD = 2
+KIND_ON_SET = 3
+ARRAY_NAMES = ("FILTER", "SHADOW", "CACHE_TAG", "CACHE_DATA")
+KIND_NAMES = ("ON_USE", "BY_SCRUB", "HARD", "ON_SET")
 
 
 def build_of(dut):
@@ -78,6 +97,32 @@ def build_of(dut):
 def parse_reassembly_status(value):
     return {"lines": value & 0xFFFF, "descriptors": (value >> 16) & 0x1FF,
             "entries": value >> 25}
+
+
+def parse_parity_log(value):
+    return {"valid": bool(value & LOG_VALID), "overflow": bool(value & LOG_OVERFLOW),
+            "array": (value >> 18) & 0x3, "kind": (value >> 16) & 0x3,
+            "location": value & 0xFFFF}
+
+
+def parity_log_value(array, kind, location, overflow=False):
+    return LOG_VALID | (LOG_OVERFLOW if overflow else 0) | (array << 18) | (kind << 16) | location
+
+
+def describe_parity_log(value):
+    log = parse_parity_log(value)
+    if not log["valid"]:
+        return f"0x{value:08x} (empty)"
+    return (f"0x{value:08x} ({ARRAY_NAMES[log['array']]} {KIND_NAMES[log['kind']]} at "
+            f"0x{log['location']:04x}{', overflow' if log['overflow'] else ''})")
+
+
+def filter_location(physical, segment, word):
+    return (physical << 10) | (segment << 7) | word
+
+
+def cache_location(set_index, way, word=0):
+    return (set_index << 6) | (way << 4) | word
 
 
 def parse_key_status(value, filters):
@@ -186,6 +231,7 @@ class Env:
         self.paused = False
         self.ctrl_engine = True
         self.ctrl_scan = True
+        self.ctrl_scrub = True
 
         self.zero_inputs()
         start_clock(dut.clk, dut.rst_n)
@@ -311,17 +357,25 @@ class Env:
         await self.set_chain_limit(chain_limit)
         await self.set_ctrl(first_match=first_match)
 
-    async def set_ctrl(self, first_match=False, engine=True, scan=True, reassembly=None):
-        """Write CTRL. Reassembly keeps its state unless given; use set_reassembly to change it."""
+    async def set_ctrl(self, first_match=False, engine=True, scan=True, reassembly=None,
+                       scrub=None):
+        """Write CTRL. Reassembly and scrub keep their state unless given.
+
+        Use set_reassembly to change reassembly.
+        """
         if reassembly is None:
             reassembly = self.reassembly.enabled
+        if scrub is None:
+            scrub = self.ctrl_scrub
         value = (CTRL_SCAN if scan else 0) | (CTRL_FIRST_MATCH if first_match else 0)
         value |= CTRL_ENGINE if engine else 0
         value |= CTRL_REASSEMBLY if reassembly else 0
+        value |= CTRL_SCRUB if scrub else 0
         await self.write(CTRL, value)
         self.first_match = first_match
         self.ctrl_engine = engine
         self.ctrl_scan = scan
+        self.ctrl_scrub = scrub
 
     # ---------------------------------------------------------------- reassembly
 
@@ -446,13 +500,22 @@ class Env:
     def bloom(self):
         return self.dut.u_top.u_bloom
 
-    def filter_rams(self, physical, segment):
+    def filter_shadows(self, physical, segment):
         node = self.bloom().g_filter[physical].g_segment[segment]
-        rams = [node.u_shadow]
+        return [node.u_shadow_a, node.u_shadow_b]
+
+    def filter_copies(self, physical, segment):
+        """Read-port RAMs of every copy, in (copy, port) order."""
+        node = self.bloom().g_filter[physical].g_segment[segment]
+        rams = []
         for copy in range(self.build.copies):
             outer = node.g_copy[copy].u_copy
             rams += [outer.g_copy[port].u_copy for port in range(2)]
         return rams
+
+    def filter_rams(self, physical, segment):
+        """Both shadows, then every read port of every copy."""
+        return self.filter_shadows(physical, segment) + self.filter_copies(physical, segment)
 
     # Writes are applied in small batches, because the simulator takes far
     # longer to apply one batch of a hundred thousand deposits than many small ones.
@@ -493,10 +556,11 @@ class Env:
                 row = self.table.rows[row].next
         return rows
 
-    def compare_tables(self, filters=True, extra_rows=()):
+    def compare_tables(self, filters=True, extra_rows=(), copies=False):
         """Read the bucket rows and filter shadows back and compare with the host view.
 
-        The host view sets each filter's bits with its own family's key.
+        Stored words are compared whole, parity included. The host view sets
+        each filter's bits with its own family's key.
         """
         memory = self.dut.u_top.u_tracker.u_bucket_table.g_flops.memory
         rows = self.linked_rows()
@@ -511,13 +575,21 @@ class Env:
         if filters:
             for physical in range(self.build.filters):
                 for segment in range(8):
-                    shadow = self.filter_rams(physical, segment)[0].g_flops.memory
                     words = self.table.filter_words(physical, segment)
-                    seen = [int(shadow[index].value) for index in range(len(words))]
-                    if seen != words:
-                        self.fail(f"filter {physical} (family "
-                                  f"{'AB'[self.table.family[physical]]}) segment {segment} "
-                                  f"differs")
+                    rams = self.filter_rams(physical, segment)
+                    names = ["shadow A", "shadow B"]
+                    if copies:
+                        names += [f"copy {c} port {p}" for c in range(self.build.copies)
+                                  for p in range(2)]
+                    for name, ram in zip(names, rams):
+                        memory = ram.g_flops.memory
+                        seen = [int(memory[index].value) for index in range(len(words))]
+                        if seen != words:
+                            wrong = next(i for i in range(len(words)) if seen[i] != words[i])
+                            self.fail(f"filter {physical} (family "
+                                      f"{'AB'[self.table.family[physical]]}) segment "
+                                      f"{segment} {name} differs, first at word {wrong}: "
+                                      f"0x{seen[wrong]:09x} expected 0x{words[wrong]:09x}")
         self.check()
 
     async def backdoor(self):

@@ -440,6 +440,7 @@ ERR_CLASS = 7
 ERR_REBUILD = 8
 ERR_FLAGS = 9
 ERR_ROW = 10
+ERR_PARITY = 11
 ERROR_NAMES = {
     0: "none",
     ERR_OPCODE: "OPCODE",
@@ -452,6 +453,7 @@ ERROR_NAMES = {
     ERR_REBUILD: "REBUILD",
     ERR_FLAGS: "FLAGS",
     ERR_ROW: "ROW",
+    ERR_PARITY: "PARITY",
 }
 
 CLASS_OPCODES = (OP_ADD, OP_UNLINK, OP_REBUILD, OP_INSERT, OP_SWAP)
@@ -484,8 +486,14 @@ class Descriptor:
         return self.opcode == OP_UNLINK and bool(self.flags & FLAG_ROW_UNLINK)
 
 
-def descriptor_error(table, image, current_gen, read_error=False):
-    """Error code of one descriptor against the table as it stands, 0 when it completes."""
+def descriptor_error(table, image, current_gen, read_error=False, parity_failure=False):
+    """Error code of one descriptor against the table as it stands, 0 when it completes.
+
+    The model cannot see the filter shadows, so a test that has failed both
+    shadows of a word an ADD or INSERT sets says so with parity_failure. Such
+    a descriptor fails with PARITY once every other check passes, and an ADD
+    has linked its record by then.
+    """
     build = table.build
     if read_error:
         return ERR_RING_READ
@@ -525,7 +533,7 @@ def descriptor_error(table, image, current_gen, read_error=False):
     if d.opcode in (OP_INSERT, OP_SWAP) and table.rebuilding != d.class_index:
         return ERR_REBUILD
     if d.opcode not in (OP_ADD, OP_UNLINK):
-        return 0
+        return ERR_PARITY if parity_failure and d.opcode == OP_INSERT else 0
 
     key = d.suffix[16 - build.class_lengths[d.class_index]:]
     bucket = key_placement(build, d.class_index, key, bool(d.flags & FLAG_NOCASE))[0]
@@ -538,14 +546,16 @@ def descriptor_error(table, image, current_gen, read_error=False):
         link = rows[bucket].next
         if link != (None if d.head == NO_ROW else build.buckets + d.head):
             return ERR_HEAD
-        return 0
+        return ERR_PARITY if parity_failure else 0
     if d.row_unlink:
         if rows[absolute(d.head, bucket)].next != build.buckets + d.row:
             return ERR_HEAD
         return 0
     target = rows[absolute(d.row, bucket)]
     if d.opcode == OP_ADD:
-        return ERR_FULL if target.free_slot() is None else 0
+        if target.free_slot() is None:
+            return ERR_FULL
+        return ERR_PARITY if parity_failure else 0
     if not any(slot is not None and slot.record == d.record for slot in target.slots):
         return ERR_NOT_FOUND
     return 0

@@ -13,6 +13,11 @@ ALL_ONES = (1 << 64) - 1
 NO_ROW = 0xFFFF
 LONG_CLASS = 3
 
+# Filter words: 32 data bits, even parity in stored bit 32
+FILTER_WORD_BITS = 32
+FILTER_WORD_MASK = (1 << FILTER_WORD_BITS) - 1
+FILTER_PARITY_BIT = FILTER_WORD_BITS
+
 # Descriptor opcodes
 OP_NOP = 0
 OP_ADD = 1
@@ -39,6 +44,16 @@ def fold(data):
     return bytes(data).translate(FOLD)
 
 
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def filter_stored(data):
+    """Stored filter word of 32 data bits, with its even-parity bit."""
+    data &= FILTER_WORD_MASK
+    return data | (parity(data) << FILTER_PARITY_BIT)
+
+
 # ============================================================================
 # Builds
 # ============================================================================
@@ -59,6 +74,9 @@ class Build:
     held_lines: int
     held_descriptors: int
     hole_entries: int
+    cache_records: int
+
+    cache_ways = 4
 
     @property
     def classes(self):
@@ -88,12 +106,20 @@ class Build:
     def row_width(self):
         return 28 * self.slots + self.row_bits + 1
 
+    @property
+    def segment_words(self):
+        return self.segment_bits // FILTER_WORD_BITS
+
+    @property
+    def cache_sets(self):
+        return self.cache_records // self.cache_ways
+
 
 LARGE = Build("large", 32, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 16, 4096, 4096, 16, 1024, 9216, 512,
-              2048, 256, 64)
+              2048, 256, 64, 1024)
 SMALL = Build("small", 8, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 4, 1024, 4096, 16, 1024, 9216, 128,
-              1024, 64, 16)
-LAYOUT = Build("layout", 4, (2, 4), 256, 2, 16, 64, 4, 16, 1024, 16, 64, 8, 4)
+              1024, 64, 16, 256)
+LAYOUT = Build("layout", 4, (2, 4), 256, 2, 16, 64, 4, 16, 1024, 16, 64, 8, 4, 16)
 BUILDS = {build.name: build for build in (LARGE, SMALL, LAYOUT)}
 
 
@@ -503,10 +529,12 @@ class Table:
         self.holds[physical] = True
         self.dirty_filters.add(physical)
 
-    def add(self, signature, write=True, plan=None):
+    def add(self, signature, write=True, plan=None, filtered=True):
         """Place, link and filter a signature. Returns the ADD descriptor fields.
 
         A plan of row, new row and expected head overrides the host's own choice.
+        An ADD that fails with PARITY links its record and sets no filter bit,
+        which filtered=False gives.
         """
         if signature.class_index is None:
             signature.class_index = self.choose_class(len(signature.data))
@@ -518,9 +546,10 @@ class Table:
                                   row, new_row)
         key = self.class_key(signature)
         physical = self.map[signature.class_index]
-        self.set_filter(physical, self.filter_index(physical, key))
-        if self.rebuilding == signature.class_index:
-            self.set_filter(self.spare, self.filter_index(self.spare, key))
+        if filtered:
+            self.set_filter(physical, self.filter_index(physical, key))
+            if self.rebuilding == signature.class_index:
+                self.set_filter(self.spare, self.filter_index(self.spare, key))
         self.class_load[signature.class_index] += 1
         self.signatures[signature.record] = signature
         if write:
@@ -612,9 +641,13 @@ class Table:
     # ---------------------------------------------------------------- images
 
     def filter_words(self, physical, segment):
+        """Stored words of one filter segment, parity included."""
         bits = self.filters[physical][segment]
-        return [(bits >> (64 * word)) & ((1 << 64) - 1)
-                for word in range(self.build.segment_bits // 64)]
+        return [filter_stored(bits >> (FILTER_WORD_BITS * word))
+                for word in range(self.build.segment_words)]
+
+    def filter_bit(self, physical, segment, index):
+        return (self.filters[physical][segment] >> index) & 1
 
     def map_register(self):
         value = 0

@@ -14,7 +14,7 @@ from dmsn_tables import (FAMILY_A, FAMILY_B, random_key, rebuild_descriptor, reb
 from figures import LINE_RATE_CYCLES, LINE_RATE_TARGET, record_indices, standard_workload
 
 BANK_NAMES = "AB"
-CLEAR_CYCLES = 64
+CLEAR_CYCLES = 128
 RING_BATCH = 192
 
 

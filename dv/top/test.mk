@@ -204,3 +204,41 @@ top_rate_match_stream_large_TOP    := dmsn_top_large
 top_rate_match_stream_large_DIR    := dv/top
 top_rate_match_stream_large_MODULE := test_rate_match_stream_large
 top_rate_match_stream_large_FILES  := dv/top/large.f
+
+TESTS += top_parity
+top_parity_TOP    := dmsn_top_small
+top_parity_DIR    := dv/top
+top_parity_MODULE := test_parity
+top_parity_FILES  := dv/top/small.f
+
+TESTS += top_parity_cache
+top_parity_cache_TOP    := dmsn_top_small
+top_parity_cache_DIR    := dv/top
+top_parity_cache_MODULE := test_parity_cache
+top_parity_cache_FILES  := dv/top/small.f
+
+TESTS += top_parity_random
+top_parity_random_TOP    := dmsn_top_small
+top_parity_random_DIR    := dv/top
+top_parity_random_MODULE := test_parity_random
+top_parity_random_FILES  := dv/top/small.f
+top_parity_random_SEED   := 31
+
+TESTS += top_parity_random_large
+top_parity_random_large_TOP    := dmsn_top_large
+top_parity_random_large_DIR    := dv/top
+top_parity_random_large_MODULE := test_parity_random_large
+top_parity_random_large_FILES  := dv/top/large.f
+top_parity_random_large_SEED   := 37
+
+TESTS += top_parity_figures
+top_parity_figures_TOP    := dmsn_top_small
+top_parity_figures_DIR    := dv/top
+top_parity_figures_MODULE := test_parity_figures
+top_parity_figures_FILES  := dv/top/small.f
+
+TESTS += top_parity_figures_large
+top_parity_figures_large_TOP    := dmsn_top_large
+top_parity_figures_large_DIR    := dv/top
+top_parity_figures_large_MODULE := test_parity_figures_large
+top_parity_figures_large_FILES  := dv/top/large.f

@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_RESTART, CTRL_SCAN, CUR_GEN_LO, FILTER_MAP,
+from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_RESTART, CTRL_SCAN, CTRL_SCRUB, CUR_GEN_LO, FILTER_MAP,
                       INT_STATUS, RING_CONSUMER, STATUS, finish, start)
 from dmsn_tables import (FLAG_COMMIT, FLAG_NOCASE, FLAG_ROW_UNLINK, NO_ROW, OP_DELETE,
                          OP_INSERT, OP_REBUILD, OP_SWAP, OP_UNLINK, Signature, add_descriptor,
@@ -202,7 +202,7 @@ async def refused_generation(dut):
     env.table.write_record(signature)
     env.image.write(env.ring_address(0), add_descriptor(env.table, signature, row, new_row,
                                                          head, 1))
-    await env.write(CTRL, CTRL_SCAN | CTRL_ENGINE | CTRL_RESTART)
+    await env.write(CTRL, CTRL_SCAN | CTRL_SCRUB | CTRL_ENGINE | CTRL_RESTART)
     await env.wait_ring()
     env.generations = (1,)
     env.send(env.traffic.beats(b"<" + signature.data + b">"))
@@ -291,7 +291,7 @@ async def ring_read_error(dut):
     if (status >> 4) & 0xF != 4:
         raise AssertionError(f"ring read error gave STATUS 0x{status:x}")
     env.image.clear_errors()
-    await env.write(CTRL, CTRL_SCAN | CTRL_ENGINE | CTRL_RESTART)
+    await env.write(CTRL, CTRL_SCAN | CTRL_SCRUB | CTRL_ENGINE | CTRL_RESTART)
     await env.wait_ring()
     env.generations = (1,)
     env.send(env.traffic.beats(b"(" + signature.data + b")"))

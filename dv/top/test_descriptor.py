@@ -8,7 +8,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from dmsn_env import (CAUSE_DESCRIPTOR_FAILED, CTRL, CTRL_ENGINE, CTRL_RESTART, CTRL_SCAN,
+from dmsn_env import (CAUSE_DESCRIPTOR_FAILED, CTRL, CTRL_ENGINE, CTRL_RESTART, CTRL_SCAN, CTRL_SCRUB,
                       CUR_GEN_LO, ENGINE_STOPPED, FILTER_MAP, INT_ENABLE, INT_STATUS,
                       RING_CONSUMER, STATUS, start)
 from dmsn_model import (ERR_CLASS, ERR_FLAGS, ERR_GENERATION, ERR_HEAD, ERR_OPCODE,
@@ -252,7 +252,7 @@ class Checker:
         fix = case.fix(generation) if case.fix else descriptor(OP_NOP, FLAG_COMMIT,
                                                                 generation=generation)
         env.image.write(env.ring_address(index), fix)
-        await env.write(CTRL, CTRL_SCAN | CTRL_ENGINE | CTRL_RESTART)
+        await env.write(CTRL, CTRL_SCAN | CTRL_SCRUB | CTRL_ENGINE | CTRL_RESTART)
         status = await env.wait_stopped()
         self.done += 2
         self.generation += 2

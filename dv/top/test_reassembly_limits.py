@@ -8,7 +8,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, INIT_CYCLES, REASSEMBLY_STATUS,
+from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, CTRL_SCRUB, INIT_CYCLES, REASSEMBLY_STATUS,
                       check_counters, finish, start)
 from dmsn_reassembly import HOLD, JOIN, LINE_BYTES, REFUSE_JOIN, SCAN
 from dmsn_tables import FLAG_COMMIT, OP_NOP, Signature, add_descriptor, descriptor
@@ -746,7 +746,7 @@ async def off_sweep_step(env, flows, delay, appended, length):
         await ClockCycles(env.dut.clk, delay)
     else:
         cocotb.start_soon(send_later(env, swept, start, end, -delay))
-    written = await write_by_hand(env, CTRL, CTRL_SCAN | CTRL_ENGINE)
+    written = await write_by_hand(env, CTRL, CTRL_SCAN | CTRL_SCRUB | CTRL_ENGINE)
 
     # The model applies the write after the port handshakes of that cycle
     await ReadOnly()

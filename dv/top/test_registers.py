@@ -1,22 +1,30 @@
 # ============================================================================
-# test_registers.py : release and reassembly registers at the top level
+# test_registers.py : release, reassembly and parity registers
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
-from dmsn_env import (COUNTER_BASE, CTRL, HOLD_LIMIT, HOLD_WINDOW, REASSEMBLY_STATUS, SNAPSHOT,
-                      VERSION, Env, watchdog)
+from dmsn_env import (CAUSE_PARITY_CORRECTED, CAUSE_PARITY_HARD, COUNTER_BASE, COUNTERS, CTRL,
+                      CTRL_SCRUB, HOLD_LIMIT, HOLD_WINDOW, INT_ENABLE, INT_STATUS, PARITY_LOG,
+                      REASSEMBLY_STATUS, SNAPSHOT, VERSION, Env, watchdog)
 
-RELEASE = 0x0103
+RELEASE = 0x0104
 
 RESET_VALUES = {
-    CTRL: 0x1,
+    CTRL: 0x21,
     HOLD_WINDOW: 0x0000FFFF,
     HOLD_LIMIT: 4096,
     REASSEMBLY_STATUS: 0,
+    PARITY_LOG: 0,
 }
 
 REASSEMBLY_COUNTERS = range(20, 24)
+PARITY_COUNTERS = range(24, 31)
+ERROR_COUNTERS = ("PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD", "CACHE_TAG_PARITY",
+                  "CACHE_DATA_PARITY")
+PARITY_CAUSES = CAUSE_PARITY_CORRECTED | CAUSE_PARITY_HARD
+SCRUB_WINDOW = 4000
 
 
 @cocotb.test()
@@ -72,9 +80,78 @@ async def reassembly_registers(dut):
     # Written values read back, bit 31 of HOLD_WINDOW stays clear
     for address, value, expected in ((HOLD_WINDOW, 0xFFFFFFFF, 0x7FFFFFFF),
                                      (HOLD_LIMIT, 0x12345678, 0x12345678),
-                                     (CTRL, 0x11, 0x11), (CTRL, 0x1, 0x1)):
+                                     (CTRL, 0x11, 0x11), (CTRL, 0x1, 0x1),
+                                     (CTRL, 0x21, 0x21)):
         await env.write(address, value)
         got = await env.read(address)
         if got != expected:
             wrong.append(f"0x{address:03x} reads 0x{got:08x} after writing 0x{value:08x}")
+    assert not wrong, "; ".join(wrong)
+
+
+async def read_counter(env, n):
+    """Counter n as software reads it, with OKAY on both words."""
+    low = await env.read(COUNTER_BASE + 8 * n)
+    high = await env.read(COUNTER_BASE + 8 * n + 4)
+    return high << 32 | low
+
+
+async def scrub_passes(env):
+    await env.write(SNAPSHOT, 1)
+    return [await read_counter(env, COUNTERS.index(name))
+            for name in ("FILTER_SCRUBS", "CACHE_SCRUBS")]
+
+
+@cocotb.test()
+async def parity_registers(dut):
+    env = Env(dut, seed=cocotb.RANDOM_SEED)
+    cocotb.start_soon(watchdog(dut, 60000))
+    await env.reset()
+    wrong = []
+
+    # Error counters stay at zero over clean arrays
+    await env.write(SNAPSHOT, 1)
+    for n in PARITY_COUNTERS:
+        value = await read_counter(env, n)
+        if COUNTERS[n] in ERROR_COUNTERS and value:
+            wrong.append(f"counter {n} {COUNTERS[n]} reads {value} after reset")
+    status = await env.read(INT_STATUS)
+    if status & PARITY_CAUSES:
+        wrong.append(f"INT_STATUS 0x{status:08x} holds a parity cause after reset")
+
+    # PARITY_LOG ignores a clear while empty
+    await env.write(PARITY_LOG, 0xFFFFFFFF)
+    log = await env.read(PARITY_LOG)
+    if log:
+        wrong.append(f"PARITY_LOG reads 0x{log:08x} after writing ones while empty")
+
+    # Both parity causes can be enabled
+    await env.write(INT_ENABLE, PARITY_CAUSES)
+    enabled = await env.read(INT_ENABLE)
+    if enabled != PARITY_CAUSES:
+        wrong.append(f"INT_ENABLE reads 0x{enabled:08x} after writing 0x{PARITY_CAUSES:08x}")
+    await env.write(INT_ENABLE, 0)
+
+    # Passes count while SCRUB_ENABLE is set, at most one a filter word or
+    # cache line per cycle, and stop when it is cleared
+    before = await scrub_passes(env)
+    start = env.cycle
+    await ClockCycles(dut.clk, SCRUB_WINDOW)
+    after = await scrub_passes(env)
+    elapsed = env.cycle - start + 40
+    limits = (elapsed // env.build.segment_words, elapsed // env.build.cache_records)
+    for name, first, last, limit in zip(("FILTER_SCRUBS", "CACHE_SCRUBS"), before, after,
+                                        limits):
+        if not 0 < last - first <= limit:
+            wrong.append(f"{name} stepped {last - first} times in {elapsed} cycles with the "
+                         f"scrub enabled, 1 to {limit} expected")
+
+    await env.write(CTRL, RESET_VALUES[CTRL] & ~CTRL_SCRUB)
+    await ClockCycles(dut.clk, 20)
+    before = await scrub_passes(env)
+    await ClockCycles(dut.clk, SCRUB_WINDOW)
+    after = await scrub_passes(env)
+    for name, first, last in zip(("FILTER_SCRUBS", "CACHE_SCRUBS"), before, after):
+        if last != first:
+            wrong.append(f"{name} stepped {last - first} times with the scrub disabled")
     assert not wrong, "; ".join(wrong)

@@ -121,7 +121,7 @@ async def ring_after_reset(dut):
     taken = await reset_with_transfers(env, env.traffic.beats(payload), (RING_PRODUCER, 1))
     dut._log.info(f"ring producer write after reset taken in cycle {taken}")
     env.ring_producer = 1
-    await env.write(CTRL, 0x5)
+    await env.write(CTRL, 0x25)
     await env.wait_init()
     await env.wait_ring()
     generation = await env.read(CUR_GEN_LO)

@@ -162,22 +162,34 @@ class Rotation:
         self.live.append(signature)
         return add_descriptor(self.table, signature, row, new_row, head, signature.add_gen)
 
-    def delete(self):
-        # Records of the emptiest extension row go first, so that rows come off their chains
+    def extension_rows(self):
         rows = {}
         for live in self.live:
             if live.row >= self.build.buckets:
                 rows.setdefault(live.row, []).append(live)
-        if rows and self.random.random() < 0.7:
-            signature = self.random.choice(min(rows.values(), key=len))
-        else:
-            signature = self.random.choice(self.live)
+        return rows
+
+    def delete(self, signature=None):
+        # Records of the emptiest extension row go first, so that rows come off their chains
+        if signature is None:
+            rows = self.extension_rows()
+            if rows and self.random.random() < 0.7:
+                signature = self.random.choice(min(rows.values(), key=len))
+            else:
+                signature = self.random.choice(self.live)
         signature.delete_gen = self.commit()
         self.table.write_record(signature)
         self.live.remove(signature)
         self.deleted.append(signature)
         return descriptor(OP_DELETE, FLAG_COMMIT, signature.class_index, signature.record,
                           generation=signature.delete_gen)
+
+    def empty_row(self):
+        """DELETE of every live record of the emptiest extension row."""
+        rows = self.extension_rows()
+        if not rows:
+            return []
+        return [self.delete(signature) for signature in list(min(rows.values(), key=len))]
 
     def unlink(self, signature):
         flags = FLAG_NOCASE if signature.nocase else 0
@@ -472,6 +484,10 @@ async def rotate_all_classes(dut):
     if not all(answers):
         env.fail(f"rest of the new bank A key answered {answers}")
     await rotation.rotate(FAMILY_A, env.table.keys[FAMILY_A])
+
+    # The random updates need not empty a row, so the emptiest one is emptied
+    # here and the unlink of an extension row is reached in every run
+    await rotation.post(rotation.empty_row())
     await rotation.unlink_deleted()
 
     await ClockCycles(dut.clk, 2000)

@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, CUR_GEN_LO, FILTER_MAP, OLDEST_GEN_LO,
+from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, CTRL_SCRUB, CUR_GEN_LO, FILTER_MAP, OLDEST_GEN_LO,
                       RING_CONSUMER, RING_PRODUCER, STATUS, finish, start)
 from dmsn_tables import (FLAG_COMMIT, FLAG_ROW_UNLINK, OP_DELETE, OP_INSERT, OP_NOP,
                          OP_REBUILD, OP_SWAP, Signature, Table, add_descriptor, descriptor)
@@ -251,7 +251,7 @@ async def reset_mid_ring(dut):
     env.image.write(0, descriptor(OP_NOP, FLAG_COMMIT, generation=1))
     write_taken = await reset_with_transfers(env, None, (RING_PRODUCER, 1))
     env.ring_producer = 1
-    await env.write(CTRL, CTRL_SCAN | CTRL_ENGINE)
+    await env.write(CTRL, CTRL_SCAN | CTRL_SCRUB | CTRL_ENGINE)
     await env.wait_init()
     await env.wait_ring()
     after = {"RING_CONSUMER": await env.read(RING_CONSUMER),

@@ -1,0 +1,42 @@
+# ============================================================================
+# test_parity_figures.py : figures with parity and scrub, small build
+# ============================================================================
+
+import cocotb
+
+import parity_runs
+
+
+@cocotb.test()
+async def line_rate_scrub(dut):
+    await parity_runs.checked(parity_runs.line_rate(dut, pass_limit=150000))
+
+
+@cocotb.test()
+async def filter_scrub_full_load(dut):
+    await parity_runs.checked(parity_runs.full_load(dut))
+
+
+@cocotb.test()
+async def cache_scrub_passes(dut):
+    await parity_runs.checked(parity_runs.cache_passes(dut))
+
+
+@cocotb.test()
+async def latency_hit_scrub(dut):
+    await parity_runs.checked(parity_runs.latency_sweep(dut))
+
+
+@cocotb.test()
+async def adversarial_scrub(dut):
+    await parity_runs.checked(parity_runs.adversarial(dut))
+
+
+@cocotb.test()
+async def bad_word_candidates(dut):
+    await parity_runs.checked(parity_runs.bad_word_candidates(dut))
+
+
+@cocotb.test()
+async def add_cost_failed_shadow(dut):
+    await parity_runs.checked(parity_runs.add_cost(dut))
