@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : SymbiYosys runs of the tracker, release and reassembly properties
+# Makefile : SymbiYosys runs of the tracker, release, reassembly and scrub properties
 # ============================================================================
 
 BUILD_DIR ?= ../build/formal
@@ -8,12 +8,14 @@ JOBS      ?= $(shell nproc)
 TRACKER_TASKS    := ownership lookups matches progress progress_reach reach
 RELEASE_TASKS    := slots reports beats report_slot capture_order progress progress_reach reach
 REASSEMBLY_TASKS := ownership counts order reserve reach
+BLOOM_TASKS      := scrub_visit scrub_source scrub_reach
 
 # Longest runs first, so the job slots fill evenly
-RUNS := reassembly_reach reassembly_ownership reassembly_reserve tracker_lookups \
+RUNS := bloom_scrub_reach reassembly_reach reassembly_ownership reassembly_reserve tracker_lookups \
         tracker_matches tracker_ownership release_report_slot release_reach tracker_reach \
         reassembly_order reassembly_counts release_beats release_progress release_capture_order \
-        release_slots release_reports release_progress_reach tracker_progress tracker_progress_reach
+        release_slots release_reports release_progress_reach tracker_progress tracker_progress_reach \
+        bloom_scrub_visit bloom_scrub_source
 
 .PHONY: all runs summary
 all:
@@ -33,6 +35,9 @@ release_%:
 reassembly_%:
 	@sby -f -d $(BUILD_DIR)/$@ dmsn_reassembly.sby $* > $(BUILD_DIR)/$@.log 2>&1
 
+bloom_scrub_%:
+	@sby -f -d $(BUILD_DIR)/$@ dmsn_bloom_scrub.sby $* > $(BUILD_DIR)/$@.log 2>&1
+
 # ----------------------------------------------------------------------------
 # Results: every run must end in PASS
 # ----------------------------------------------------------------------------
@@ -41,7 +46,7 @@ reassembly_%:
 summary:
 	@fail=0; \
 	for run in $(addprefix tracker_,$(TRACKER_TASKS)) $(addprefix release_,$(RELEASE_TASKS)) \
-	           $(addprefix reassembly_,$(REASSEMBLY_TASKS)); do \
+	           $(addprefix reassembly_,$(REASSEMBLY_TASKS)) $(addprefix bloom_,$(BLOOM_TASKS)); do \
 	  if [ -f $(BUILD_DIR)/$$run/status ]; then \
 	    read result code cpu < $(BUILD_DIR)/$$run/status; \
 	    seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $(BUILD_DIR)/$$run/logfile.txt); \
