@@ -48,13 +48,15 @@ Reassembly      ``dmsn_reassembly``  Hole table in flops, segment descriptor RAM
                                      lists of lines and descriptors
 Window          ``dmsn_window``      15 bytes of history in flops
 Hash            ``dmsn_hash``        Pipeline flops
-Bloom array     ``dmsn_bloom``       9 filters x 8 segments x (2 x copies + 1) RAMs of
-                                     64 x 64 bits, family and holds-bits flags
+Bloom array     ``dmsn_bloom``       9 filters x 8 segments x (2 x copies + 2) RAMs of
+                                     128 x 64 bits, family and holds-bits flags,
+                                     scrub pointer
 Collector       ``dmsn_collector``   Hit FIFO
 History         ``dmsn_history``     Line RAM (two read copies), packet table
 Tracker         ``dmsn_tracker``     Bucket table RAM, entries, match store
-Cache           ``dmsn_cache``       Tags in flops, data RAM with two read ports, fill table,
-                                     landing buffers
+Cache           ``dmsn_cache``       Tags and tag parity in flops, data RAM with two read
+                                     ports and 12 parity columns, fill table, landing
+                                     buffers, scrub pointer
 Comparator      ``dmsn_compare``     Pipeline flops
 Release         ``dmsn_release``     Reorder RAM, two report slots
 Command engine  ``dmsn_command``     Descriptor prefetch buffer, one in-use flop per
@@ -243,6 +245,77 @@ The command engine reads and writes whole bucket rows through
 ``command_tracker_*``. The tracker grants one request a cycle in place of a
 lookup and returns read data on ``tracker_command_read_valid``.
 
+Parity and Scrub
+================
+
+The filter words and the record cache carry even parity, checked whenever
+they are read and by a background scrub (interface specification, section
+Parity and Scrub). The table gives the units that change.
+
+=============== =============================================================
+Unit            Change
+=============== =============================================================
+Bloom array     33-bit words, a second shadow per segment, parity check in
+                the probe path, filter scrub, repairs in the write pipeline,
+                set done and failed flags to the engine
+Cache           Tag and data parity, checks on lookup, parity invalidation
+                and retry of a failed hit, cache scrub
+Command engine  An ADD or INSERT completes on the done of its last set and
+                fails with ERR_PARITY when a set failed
+Registers       SCRUB_ENABLE, PARITY_LOG, seven counters and two causes
+=============== =============================================================
+
+Filter words
+------------
+
+A segment is kept as 128 words of 32 data bits and one parity bit in a
+``fakeregfile_128x64`` macro, with columns 33 to 63 unused. The shape was
+chosen by area from a synthesis run of one read port with its bit select
+for each option. The port took 238.3 um2 with the 64 x 64 macro of release
+1.3 and no parity, 284.8 um2 with the 128 x 64 macro, and 286.2 um2 with
+the 64 x 64 macro and 64 parity flops beside it. The 128 x 64 macro needs
+no flops. The layout build keeps its 256-bit segments as 8 words of 33 bits
+in flops.
+
+The parity check sits beside the bit select in S3, so the probe path keeps
+its four stages. A failing word reads as set in every cycle, also when its
+segment is written in the cycle of the read. The flags of the segments
+written in that cycle only drop the count and log entry.
+
+Shadows and repairs
+-------------------
+
+Every segment has two shadows, A and B, written with every copy. A set or a
+repair reads both in the cycle it is taken and uses one that passes, so it
+never has to read a copy, which the write path can reach only in an idle
+read cycle up to a largest packet away. With a single shadow, an ADD to a
+word whose shadow failed waited about 300 cycles for such a cycle, against
+its budget of 32, and held every later set.
+
+A repair is one more operation of the write pipeline (shadow read, forward,
+write), taken only in a cycle without a set and never for a filter being
+cleared. The pipeline reports every accepted set two cycles later on
+``bloom_command_set_done`` with ``bloom_command_set_failed``, in the order
+of acceptance, and the engine completes an ADD or INSERT on the done of its
+last set. An ADD stays within 32 engine cycles.
+
+The filter scrub reads the pointer word on every copy port in a cycle in
+which no probe reads the filters, and on both shadows in a cycle in which no
+set or repair takes them. One pointer serves every filter and segment, so a
+visit checks the word in all of them at once.
+
+Cache
+-----
+
+The tag parity bits sit in flops beside the tags and are checked beside
+the tag compare. The data parity takes 12 more columns in both data copies.
+A failed hit is invalidated through the command invalidation path and its
+lookup enters the cache again ahead of new lookups. Under the adversarial
+workload both data read ports serve lookups in every cycle, so the cache
+scrub takes only cycles in which the tag stage is empty, and a lookup's own
+check counts as the visit of its line. The scrub never lowers the retire
+rate of one candidate a cycle.
+
 Testbench Access
 ================
 
@@ -254,12 +327,21 @@ The RAM wrappers keep their contents in ``g_flops.memory`` of every
 =================================== ==================================================
 Array                               Instances
 =================================== ==================================================
-Filter ``f``, segment ``j``         ``u_bloom.g_filter[f].g_segment[j].u_shadow`` and
+Filter ``f``, segment ``j``         ``u_bloom.g_filter[f].g_segment[j].u_shadow_a``,
+                                    ``...u_shadow_b`` and
                                     ``...g_copy[c].u_copy.g_copy[p].u_copy`` for every
-                                    copy ``c`` and port ``p``. Word ``i >> 6`` holds
-                                    bit index ``i`` at bit ``i & 63``.
+                                    copy ``c`` and port ``p``. Word ``i >> 5`` holds
+                                    bit index ``i`` at bit ``i & 31``, and bit 32 is
+                                    the word's parity.
 Bucket table                        ``u_tracker.u_bucket_table``, one
                                     ``bucket_row_t`` per word, row index as address
+Cache data                          ``u_cache.u_data.g_copy[p].u_copy`` for lane ``p``,
+                                    address ``{set, way}``, word ``{parity[11:0],
+                                    data}`` with the data ``$bits(record_data_t)``
+                                    wide
+Cache tags                          ``u_cache.tag_q[set][way]``,
+                                    ``tag_valid_q[set][way]`` and
+                                    ``tag_parity_q[set][way]`` (flops, not a RAM)
 =================================== ==================================================
 
 Pipeline Stages
@@ -289,8 +371,9 @@ Window       1       History select, fold and window validity
 Hash         2       S1 keyed bytes of both families. S2 per-distance
                      products, per-class increments, prefix XOR across
                      classes and family select per class
-Bloom array  4       S1 map decode and address crossbar. S2 RAM read. S3 bit
-                     select. S4 AND of eight segments, class select, validity
+Bloom array  4       S1 map decode and address crossbar, scrub word in an idle
+                     cycle. S2 RAM read. S3 bit select and parity check. S4
+                     AND of eight segments, class select, validity
 Collector    5       C0 FIFO write or drop. C1 head beat read. C2 next hit and
                      reorder slot. C3 class window gather. C4 bucket hash. C5
                      output with skid
@@ -409,6 +492,19 @@ Keyed hashes                Both families hash every window. 2 families x 32
                             and the family select 24,576 two-input muxes. The
                             keyed bytes (8,192 flops) are the stage register,
                             so the unit keeps its two stages
+Filter parity               9 filters x 8 segments x (32 copy ports + 2
+                            shadows) are 2,448 register files of 128 x 64 in
+                            the large build, and 9 x 8 x (8 + 2) = 720 in the
+                            small build
+Cache parity                12 bits a line in each data copy (12,288 bits per
+                            copy in the large build) and 1,024 tag parity
+                            flops. A data error on a hit costs one DRAM
+                            latency, and a lookup is retried at most once
+Filter scrub                One idle read cycle per word. At full load with
+                            the largest packets one read cycle in 289 is
+                            idle in the large build, so a pass of 128 words
+                            takes about 37,000 cycles (interface
+                            specification, section Scrub passes)
 Reassembly buffer           2,048 lines of 64 bytes are 4,096 words of 256
                             bits in 256 register-file macros of 64 x 64. The
                             next-line RAM and the free line list (2,048 x 11

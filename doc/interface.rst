@@ -41,6 +41,7 @@ Reorder entries                 512          128          16
 Beats awaiting candidates       64           32           16
 Held-segment lines of 64 bytes  2,048        1,024        64
 Held-segment descriptors        256          64           8
+Record cache lines              1,024        256          16
 Hole entries                    64           16           4
 =============================== ============ ============ ============
 
@@ -67,7 +68,7 @@ s_axis_tready           out    1
 m_axis_tdata            out    8B        Payload then report out
 m_axis_tkeep            out    B
 m_axis_tlast            out    1         Last beat of the report
-m_axis_tuser            out    67        Output sideband (section 4.1)
+m_axis_tuser            out    67        Output sideband (section 5.1)
 m_axis_tvalid           out    1
 m_axis_tready           in     1
 m_axi_arid              out    6
@@ -405,8 +406,9 @@ Bits      Field         Meaning
 4:0       count         Matches listed (0 to 16)
 8         overflow      More matches existed than are listed
 9         gap           The packet followed a sequence gap
-10        scan_error    A record could not be read, was malformed, or a
-                        bucket chain was longer than CHAIN_LIMIT
+10        scan_error    A record could not be read, was malformed, failed
+                        its parity check in the cache twice, or a bucket
+                        chain was longer than CHAIN_LIMIT
 11        oversize      The packet was cut at the largest packet
 12        held          The packet was released from the reassembly
                         buffer
@@ -462,7 +464,7 @@ its start and ``k`` the packet's carried bytes.
 4. Bit ``group`` of P's rule-group mask is set.
 5. ``add_gen <= g < delete_gen`` on 64 bits, where ``g`` is P's generation.
 6. R is linked in its bucket's chain within the first CHAIN_LIMIT extension
-   rows (section 7.2).
+   rows (section 8.2).
 
 A record reports at most one match per end offset. A malformed record
 contributes no match and sets the packet's scan-error flag when it is read.
@@ -474,7 +476,7 @@ are never compared.
 The filter stage and the bucket table only decide which records are read.
 The flag is raised only for records and chains that a candidate reaches, and a
 candidate is raised for window ``(e, L)`` when all eight filter bits of the
-window's key are set in the class's filter (section 6.4). A window reaching
+window's key are set in the class's filter (section 7.4). A window reaching
 before the carried bytes never raises a candidate.
 
 Hashes
@@ -486,7 +488,7 @@ Filter hash
 Eight keyed H3 hashes of 12 bits are defined over a window of ``L`` folded
 bytes. Let ``w[0]`` be the window's last byte and ``w[d]`` the byte ``d``
 before it. Each distance ``d`` has an 8-by-8 key matrix ``K[d]`` over GF(2)
-(section 6.3), and the keyed byte ``y[d] = K[d] w[d]`` has bit ``r`` equal to
+(section 7.3), and the keyed byte ``y[d] = K[d] w[d]`` has bit ``r`` equal to
 the parity of row ``r`` of ``K[d]`` ANDed with ``w[d]`` (bit ``c`` of a byte
 is column ``c``). Hash ``j`` is the XOR, for every distance ``d < L`` and
 every bit ``b`` set in ``y[d]``, of the constant ``FILTER_MATRIX[j][d][b]``.
@@ -521,7 +523,7 @@ Key format
 ----------
 
 A key has one 56-bit entry per distance, 0 to 15, in two 32-bit words
-(section 10.1). ``K[d]`` is the product ``L U`` over GF(2) of a unit
+(section 11.1). ``K[d]`` is the product ``L U`` over GF(2) of a unit
 lower-triangular matrix ``L`` and a unit upper-triangular matrix ``U``, so
 every key matrix is invertible. The table gives where their entries lie.
 Bits 31:28 of both words are ignored.
@@ -545,6 +547,8 @@ large and small builds, three in the layout build). Each has eight segments of
 ``2^HASH_BITS`` bits. After reset class ``c`` uses physical filter ``c`` and
 the last filter is the spare. A key is in a filter when bit ``H_j(key)`` of
 segment ``j``, hashed with the filter's family, is set for all eight ``j``.
+Every bit of a word that fails its parity check reads as set (section Parity
+and Scrub).
 
 Each filter has a family bit (0 for A, 1 for B) and a holds-bits flag. The
 flag is set by the first bit that the engine sets in the filter and cleared
@@ -707,9 +711,10 @@ A REBUILD naming the family of the live filters is an ordinary rebuild.
 SWAP publishes the new filter map to ingress and completes only when no beat
 that carries the old map can still reach the filter read. The class's old
 filter then becomes the spare, and when it holds bits its clear starts in
-the background as SWAP completes. A clear takes one cycle per 64-bit word of a filter segment (64,
-or 4 in the layout build), plus one cycle for each filter write to another
-filter in the meantime, which goes ahead without waiting. Descriptors after a
+the background as SWAP completes. A clear takes one cycle per word of a
+filter segment (128, or 8 in the layout build, section Parity and Scrub),
+plus one cycle for each set or repair of another filter in the meantime,
+which goes ahead without waiting. Descriptors after a
 SWAP run only once it completes, so an ADD after a SWAP sets bits in the
 class's new filter. Every ADD costs 32 engine cycles at most, also right after
 a REBUILD or a SWAP.
@@ -726,8 +731,9 @@ RING_CONSUMER at it, sets STATUS.ERROR, counts in DESCRIPTORS_FAILED and
 raises the DESCRIPTOR_FAILED cause. Writing CTRL.ENGINE_RESTART clears the
 error and fetches the descriptor at RING_CONSUMER again. When a descriptor
 has several faults, the code reported is the first of RING_READ, OPCODE,
-FLAGS, GENERATION, CLASS, ROW, REBUILD, HEAD, FULL and NOT_FOUND. The table
-lists the error codes.
+FLAGS, GENERATION, CLASS, ROW, REBUILD, HEAD, FULL, NOT_FOUND and PARITY.
+PARITY is found only after the descriptor has acted, and its effects are
+given in section Parity and Scrub. The table lists the error codes.
 
 ====== ============== ==========================================================
 Code   Name           Cause
@@ -744,6 +750,8 @@ Code   Name           Cause
 9      FLAGS          A flag that the opcode does not take, as listed below
 10     ROW            A row or expected-head number that names no row of the
                       build, as listed below
+11     PARITY         A filter set of an ADD or INSERT found both shadows of
+                      a filter word failing parity
 ====== ============== ==========================================================
 
 The engine checks every field that an opcode uses against the build, so a
@@ -761,7 +769,10 @@ checks are the following.
   UNLINK with row unlink, whose expected head is neither 0xFFFF nor below the
   build's extension rows. It also fails an ADD with new row whose row is in
   use, and an UNLINK with row unlink whose row is not in use. A failing
-  descriptor leaves the bucket table and the in-use bits unchanged.
+  descriptor leaves the bucket table and the in-use bits unchanged, except
+  one that fails with PARITY. Such an ADD has linked its record, and an ADD
+  with new row has also marked its row in use, so that the host can unlink
+  it.
 
 Generations and Updates
 =======================
@@ -826,13 +837,14 @@ Offset  Name               Access Reset        Fields
 0x000   ID                 RO     0x444D534E
 0x004   BUILD              RO     build        7:0 bytes per beat, 11:8 classes,
                                                31:16 tracker entries
-0x008   CTRL               RW     0x1          0 SCAN_ENABLE, 1 FIRST_MATCH,
+0x008   CTRL               RW     0x21         0 SCAN_ENABLE, 1 FIRST_MATCH,
                                                2 ENGINE_ENABLE, 3 ENGINE_RESTART
-                                               (write 1, reads 0), 4 REASSEMBLY
+                                               (write 1, reads 0), 4 REASSEMBLY,
+                                               5 SCRUB_ENABLE
 0x00C   STATUS             RO     0            0 INIT_DONE, 3:2 engine state
                                                (0 idle, 1 running, 2 waiting,
                                                3 stopped), 7:4 ERROR
-0x010   INT_STATUS         W1C    0            One bit per cause (section 10.3)
+0x010   INT_STATUS         W1C    0            One bit per cause (section 11.3)
 0x014   INT_ENABLE         RW     0            One bit per cause
 0x018   TABLE_BASE_LO      RW     0            Record table address, low word
 0x01C   TABLE_BASE_HI      RW     0
@@ -861,6 +873,12 @@ Offset  Name               Access Reset        Fields
 0x068   REASSEMBLY_STATUS  RO     0            15:0 lines in use, 24:16
                                                descriptors in use, 31:25 hole
                                                entries in use
+0x06C   PARITY_LOG         W1C    0            15:0 location, 17:16 kind (0 ON_USE,
+                                               1 BY_SCRUB, 2 HARD, 3 ON_SET),
+                                               19:18 array (0 FILTER, 1 SHADOW,
+                                               2 CACHE_TAG, 3 CACHE_DATA),
+                                               30 OVERFLOW, 31 VALID (write 1
+                                               clears the register)
 0x100   counters           RO     0            Counter n at 0x100 + 8n (low word)
                                                and 0x104 + 8n (high word)
 0x200   KEY_A              WO     0            Bank A, distance d at 0x200 + 8d
@@ -869,7 +887,7 @@ Offset  Name               Access Reset        Fields
                                                (low word) and 0x284 + 8d (high)
 ======= ================== ====== ============ ========================================
 
-VERSION reads 0x0103 in release 1.3. A write to CTRL takes effect in the
+VERSION reads 0x0104 in release 1.4. A write to CTRL takes effect in the
 cycle after it is accepted, and clearing REASSEMBLY flushes every hole
 entry. Lines in use count the lines of held segments and those charged to
 a segment being received. STATUS shows the engine waiting while a
@@ -919,6 +937,15 @@ n    Counter                Counts
                             their flow by refusal. A segment of zero bytes,
                             or one that joins a release already pending,
                             is not counted
+24   PROBE_PARITY           Cycles with a probe read failing parity
+25   FILTER_REPAIRS         Filter segments written by a repair
+26   FILTER_HARD            Filter parity errors that could not be repaired
+27   CACHE_TAG_PARITY       Lookup lanes and scrub reads that find a tag
+                            entry failing parity
+28   CACHE_DATA_PARITY      Hits and scrub reads that find a data word
+                            failing parity
+29   FILTER_SCRUBS          Filter scrub passes completed
+30   CACHE_SCRUBS           Cache scrub passes completed
 ==== ====================== ===================================================
 
 Interrupts
@@ -935,6 +962,9 @@ Bit  Cause                 Set when
 2    DRAIN_REACHED         OLDEST_GEN >= DRAIN_GEN (set again while true)
 3    PROTOCOL_FAULT        An input beat has a fault
 4    DRAM_ERROR            An AXI read response carries an error
+5    PARITY_CORRECTED      A parity error is corrected by a repair or an
+                           invalidation
+6    PARITY_HARD           A parity error cannot be corrected
 ==== ===================== ================================================
 
 Reset and Initialization
@@ -951,8 +981,10 @@ accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready``,
 The DRAM slave must be reset with the block, as AXI requires.
 
 Inside the block the reset ends three rising clock edges after ``rst_n``
-rises, and every port is idle until then. After reset an initialization
-sweep clears the filters, the bucket table, the flow contexts and the cache.
+rises, and every port is idle until then. RAM contents are not reset. After
+reset an initialization sweep clears the filters, the bucket table, the flow
+contexts and the cache. It writes every filter word with its parity and
+invalidates every cache tag entry with its parity.
 The register port accepts accesses from the first cycle after the reset ends, and register writes made during the sweep are stored
 and take effect when it ends. ``s_axis_tready`` stays low and the command
 engine stays idle until STATUS.INIT_DONE is set, at most 6,000 cycles after
@@ -1027,7 +1059,286 @@ SWAP or commit and a release        A released segment takes the map and CUR_GEN
                                     as after any packet in progress.
 Two matches at one end offset       Their order in the report is free.
 Two nested classes at one position  Each compares only records of its own class.
+Repair and a set of one filter      Both go through the write pipeline in order, and the
+word                                later takes the newer data forwarded from the earlier,
+                                    so the word keeps the set bit and the repaired data.
+Set or repair and a probe of the    The probe reads the old word. A failing old word reads
+word in one cycle                   as set, and only its count and log entry are left out.
+                                    The scrub never meets a probe, because it reads the
+                                    copies only in cycles without a probe read.
+Scrub read and a set or repair of   The scrub reads the old word. A failure found this way
+the word in one cycle               is repaired, counted and logged as any other, and the
+                                    repair takes the newer data of the set.
+Scrub and a background clear        The filter is not repaired while it is cleared. The
+                                    scrub waits at the word and visits it again when the
+                                    clear ends. A clear that starts while a repair of its
+                                    filter is in the pipeline writes after it.
+Repair and REBUILD or SWAP          A repair writes a physical filter whatever the map
+                                    and changes no family or holds-bits flag, so REBUILD
+                                    and SWAP act as without it. The clear that SWAP
+                                    starts is ordered after the repair.
+Scrub and a key rotation            The scrub and repairs use no key and put no bank in
+                                    use, so a key write is accepted or refused as without
+                                    them, and a family flag changes only by REBUILD.
+Cache parity invalidation and an    Both take the same arbitration, in either order, and
+ADD or DELETE invalidation of one   both leave the line invalid. A later lookup misses and
+line                                fetches the record again.
+Cache parity invalidation and a     As for a command invalidation (row Invalidation, fill
+lookup or fill of one line          and lookup of one record line). A retried lookup
+                                    enters after the invalidation, so it is served by a
+                                    fill issued after it.
+Cache scrub and a lookup, fill or   The scrub takes only cycles without a tag-stage
+invalidation of one line            operation and never reads a line in the cycle in which
+                                    it is written. A lookup that hits the pointer's line
+                                    is the line's visit.
+Reset during a repair               The repair is lost. RAM contents are not reset, and the
+                                    initialization sweep writes every filter word with its
+                                    parity and invalidates every cache tag entry, so no
+                                    half-written word remains.
+Access in the first cycle after     PARITY_LOG reads 0 and CTRL reads 0x21. No probe,
+reset                               lookup, set or scrub reads a filter or cache word
+                                    before the sweep has written it. A write that clears
+                                    SCRUB_ENABLE during the sweep takes effect when the
+                                    sweep ends, so no scrub starts.
+Write of 1 to PARITY_LOG bit 31     The event is logged with VALID set and OVERFLOW
+and an event in one cycle           clear. With events of both units in that cycle,
+                                    the cache event is logged and OVERFLOW is set.
+Filter and cache events in one      The cache event is logged and OVERFLOW is set.
+cycle
 =================================== ========================================================
+
+Parity and Scrub
+================
+
+The Bloom filters and the record cache carry even parity. A word is checked
+whenever it is read, and a background scrub reads the words that traffic
+leaves alone. A failing filter word is written again from one of its two
+shadow copies, and a failing cache line is invalidated and fetched again. An
+upset in one bit of a word can therefore add candidates or DRAM reads, but
+never removes a match. Checks on use are always made, and the scrubs run
+while CTRL.SCRUB_ENABLE is set.
+
+Protected arrays
+----------------
+
+The table lists the protected arrays.
+
+=================== ========================================= =====================================
+Array               Word and parity                           Checked
+=================== ========================================= =====================================
+Filter read copies  32 data bits and one parity bit           By every probe read and by the scrub
+Filter shadows A    32 data bits and one parity bit           By every set and repair and by the
+and B                                                         scrub
+Cache tags          One parity bit over a tag entry and its   By every lookup of the set and by
+                    valid bit                                 the scrub
+Cache data          One parity bit per 64-bit word of the     By every lookup that hits and by
+                    96 kept bytes, 12 bits a line             the scrub
+=================== ========================================= =====================================
+
+The bucket table, the payload history, the reorder buffer, the flow
+contexts, the reassembly buffer, the cache landing buffers, the fill table
+and the FIFOs carry no parity. Two flipped bits in one word are not
+detected.
+
+Word formats
+------------
+
+A filter segment is held as words of 32 bits, 128 words in the large and
+small builds and 8 in the layout build. Bit index ``i`` of a segment lies in
+word ``i[HASH_BITS-1:5]`` at bit ``i[4:0]``. A stored word has 33 bits, the
+data in bits 31:0 and the parity in bit 32, chosen so that the XOR of all 33
+bits is 0. Zero data has parity 0.
+
+Every segment of every physical filter is kept in its read copies, which
+serve the probes, and in two shadow copies A and B, which serve the write
+path. Every write of a word writes the same 33 bits, with parity computed
+from the new data, into both shadows and every read copy. The initialization
+sweep, sets, clears and repairs all write this way.
+
+A cache line holds 12 parity bits beside its 96 kept bytes in both read
+copies of the data RAM. Bit ``j`` is the even parity of data word ``j``,
+record bytes ``8j`` to ``8j + 7``, and all 12 are written at every install.
+Each tag entry has one parity bit, the XOR of the tag and its valid bit,
+which is written whenever the entry is written: at an install, an
+invalidation, the initialization sweep and a parity invalidation.
+
+Filter checks on use
+--------------------
+
+Every probe read checks its word. A failing word reads as set in every bit,
+so the probe can only become a candidate. This holds in every cycle, also in
+a cycle in which the same word is written, because a read that meets a
+write returns the old word. The check adds no stage to the probe path, and
+the latency from hash to collector is unchanged.
+
+PROBE_PARITY counts cycles. It steps by one in each cycle in which at least
+one probe read of the beat fails in a segment that is not written in that
+cycle. A failure in a segment written in the cycle of the read still reads
+as set, but is neither counted nor logged. A probe does not name the word
+it read, so its log entry gives word 0. A probe failure raises no cause and
+starts no repair. The scrub finds, repairs and logs the word when it reaches
+it.
+
+Filter scrub
+------------
+
+The filter scrub runs from the end of the initialization sweep while
+CTRL.SCRUB_ENABLE is set, as it is after reset. One pointer names the word
+address that the scrub reads in every filter and segment.
+
+An idle read cycle is a cycle in which no probe reads the filters, because
+the Bloom read stage holds no beat or holds a beat with no byte to probe (for
+example a beat after an oversize cut). In an idle read cycle every read port
+of every copy of every physical filter, the spare included, reads the
+pointer word. In every cycle in which the write path takes no set or
+repair, shadows A and B of every segment read the pointer word. A word is
+visited when one copy read and one shadow read of it have returned. The
+visit marks every segment in which a copy or a shadow failed.
+
+When a visit marks no segment, the pointer moves on to the next word.
+Otherwise every filter with marked segments gets one repair, which writes
+all of its marked segments at once, and the word is then visited again. The
+pointer moves on once a visit finds no failure other than hard errors
+already reported at this word. A pass ends when the pointer wraps from the
+last word to word 0, and FILTER_SCRUBS counts it. A pass takes at least one
+idle read cycle per word when nothing fails, and every word found failing
+adds the cycles of its repair and of its next visit.
+
+A filter is never repaired while it is being cleared. When a visit marks a
+segment of a filter under a background clear, the pointer waits at the word
+until the clear ends and then visits it again.
+
+Clearing SCRUB_ENABLE stops both scrubs at their pointers once a repair or
+invalidation already started is done, and setting it again continues from
+there.
+
+Repairs and hard errors
+-----------------------
+
+A repair takes the write pipeline like a set and is ordered with sets and
+clears. It enters the pipeline only in a cycle in which no set is taken. For
+each marked segment it reads shadows A and B, and takes A when A passes,
+else B when B passes. Newer data of a set or repair still in the pipeline
+wins over the shadow read, as for a set. The word is then written with fresh
+parity into both shadows and every copy. A repair changes neither the family
+nor the holds-bits flag of its filter.
+
+A segment is a hard error, and nothing is written to it, when both of its
+shadows fail, or when it fails again in the visit right after its own
+repair. Probes of the word keep reading it as set wherever a copy fails.
+The scrub moves on, and the next pass finds and reports the word again.
+
+Sets
+----
+
+Every set reads shadows A and B of all eight segments in the cycle it is
+taken. For each segment it takes the newer data forwarded from a set or
+repair still in the pipeline, else shadow A when A passes, else shadow B
+when B passes, so a set never writes data from a failed word. Because the
+set then writes both shadows and every copy, it also corrects a single
+failed shadow or copy of the words it sets. Such a correction is not counted
+or logged.
+
+A set that finds both shadows of a segment failed, with no forwarded data,
+writes nothing in any of the eight segments and is a hard error. The ADD or
+INSERT that issued it completes after its last set and fails with error
+PARITY (section Failures). The failure comes after the descriptor's other
+effects, so an ADD has already linked its record and invalidated its cached
+line, and these stay. Its commit is not published. Before ENGINE_RESTART the
+host must replace the descriptor in the ring (for example by a NOP), because
+an ADD executed again would link its record a second time.
+
+The filter named in PARITY_LOG lacks the key and must be retired. When no
+rebuild is active, the host posts REBUILD for the class, an INSERT for every
+live key of the class with the new key included, and SWAP, which makes the
+failed filter the spare and clears it. The commit of the failed ADD can be
+carried by that SWAP. When the class is already rebuilding and the failed
+filter is its live filter, the rebuild in progress retires it, and its
+INSERTs must include the new key. When the failed filter is the spare of the
+rebuild in progress, the rebuild is finished with SWAP and the class is
+rebuilt once more at once, and the new key can be missed until that second
+SWAP.
+
+Record cache
+------------
+
+Every lookup checks the tag entries of all four ways of its set. A way whose
+entry fails does not hit, and is invalidated in that cycle (valid bit
+cleared, parity written).
+
+A lookup that hits checks the 12 data words it reads. On a failure its
+result is discarded and nothing reaches the comparator for it. The line is
+invalidated through the same path as a command invalidation, so fills of
+the record in flight become stale, and the lookup enters the cache again
+after the invalidation, ahead of new lookups. It then misses and is compared
+against the fill, so a match is still reported, one DRAM latency later. When
+the retried lookup hits and fails again, the line is invalidated again and
+the lookup goes to the comparator with an error. Its candidate then ends
+with the scan-error flag (report header bit 10), counts in SCAN_ERRORS and
+raises SCAN_ERROR, the record contributes no match, and nothing waits.
+
+The cache scrub keeps a pointer over every line (set and way). Lines whose
+valid bit is clear are skipped, one a cycle. In a cycle in which the cache's
+tag stage carries no lookup, replay or invalidation, while SCRUB_ENABLE is
+set and the initialization sweep is done, the valid line at the pointer has
+its tag entry and both data copies read and checked, and the pointer moves
+on. A lookup that hits the line at the pointer counts as its visit and also
+moves the pointer on. A failing tag entry invalidates its way, and a failing
+data word invalidates the line through the invalidation path. The scrub
+never takes a cycle from a lookup and never reads a line in the cycle in
+which it is written. A pass ends when the pointer wraps from the last line
+to the first, and CACHE_SCRUBS counts it.
+
+Counts, causes and log
+----------------------
+
+The table gives what every event counts, which interrupt cause it raises and
+what it writes into PARITY_LOG.
+
+==================================== ================= ================ ========== ======== ======================
+Event                                Counter           Cause            Array      Kind     Location
+==================================== ================= ================ ========== ======== ======================
+Probe read fails                     PROBE_PARITY      None             FILTER     ON_USE   filter, segment, 0
+Scrub repairs a segment              FILTER_REPAIRS    PARITY_CORRECTED FILTER or  BY_SCRUB filter, segment, word
+                                                                        SHADOW
+Segment fails right after its repair FILTER_HARD       PARITY_HARD      FILTER     HARD     filter, segment, word
+Scrub finds both shadows failed      FILTER_HARD       PARITY_HARD      SHADOW     HARD     filter, segment, word
+Set finds both shadows failed        FILTER_HARD       PARITY_HARD      SHADOW     ON_SET   filter, segment, word
+Lookup finds a tag entry failed      CACHE_TAG_PARITY  PARITY_CORRECTED CACHE_TAG  ON_USE   set, way, 0
+Scrub finds a tag entry failed       CACHE_TAG_PARITY  PARITY_CORRECTED CACHE_TAG  BY_SCRUB set, way, 0
+Hit finds a data word failed         CACHE_DATA_PARITY PARITY_CORRECTED CACHE_DATA ON_USE   set, way, lowest word
+Scrub finds a data word failed       CACHE_DATA_PARITY PARITY_CORRECTED CACHE_DATA BY_SCRUB set, way, lowest word
+Retried lookup fails again           CACHE_DATA_PARITY PARITY_HARD      CACHE_DATA HARD     set, way, lowest word
+==================================== ================= ================ ========== ======== ======================
+
+PROBE_PARITY steps once per cycle, as given above. FILTER_REPAIRS steps
+once for every segment that a repair writes, and the array is SHADOW when
+only a shadow of the segment failed. A set that finds both shadows failed
+also fails its descriptor, which counts in DESCRIPTORS_FAILED and raises
+DESCRIPTOR_FAILED. It counts once in FILTER_HARD and logs its lowest failing
+segment. CACHE_TAG_PARITY steps once for each lane whose lookup
+finds at least one failing entry, and once for each failing entry the scrub
+finds. The lowest word of a scrub failure is taken over both data copies.
+
+PARITY_LOG holds the latest event. An event sets VALID, and an event that
+arrives while VALID is set also sets OVERFLOW. Writing 1 to bit 31 clears
+the whole register, so it reads 0 as after reset. When one unit has several
+events in one cycle, which of them is logged is free, and the others are
+counted but do not set OVERFLOW. The table gives the location field.
+
+================ ============== ===============================================
+Array            Bits           Field
+================ ============== ===============================================
+FILTER, SHADOW   6:0            Word
+                 9:7            Segment
+                 13:10          Physical filter
+CACHE_TAG,       3:0            Data word, 0 for a tag entry
+CACHE_DATA       5:4            Way
+                 6+S-1:6        Set, where ``S`` is 8 in the large build, 6 in
+                                the small build and 2 in the layout build
+================ ============== ===============================================
+
+Location bits above the fields read 0.
 
 Timing
 ======
@@ -1051,6 +1362,10 @@ Candidates retired                  At least one per cycle when records hit the
                                     cache and each candidate reads up to two
 ADD cost                            32 engine cycles at most once the
                                     descriptor is fetched
+Latency, a record read meets a      48 cycles plus two DRAM latencies at most
+cache data parity error             when the packet's other record reads hit
+                                    the cache, else 48 cycles plus three DRAM
+                                    latencies, also for the packets behind it
 =================================== ============================================
 
 For a released segment the latency runs from the cycle its last beat enters
@@ -1152,3 +1467,43 @@ most the build's reorder entries from its value before that entry was taken.
 Once every reorder entry is held, and every beat offered from then on raises
 a candidate or ends a packet, at most the build's beats awaiting candidates
 are accepted before the oldest entry is released.
+
+Scrub passes
+------------
+
+The filter scrub needs one idle read cycle for every word it visits, and at
+full load the rate match decides how far apart these cycles can be. The
+input accepts no beat during the spacing after every accepted last beat, so
+the read stage is idle a fixed number of cycles later. Cycles that repay
+charges are idle too, but the allowance lets charges stay unpaid, so the
+spacing is the only idle time that the rate match guarantees. A packet has
+at most 288 beats with bytes in the large build and 1,152 in the small build
+(the largest packet of 9,216 bytes), and a beat without bytes, such as one
+after an oversize cut, makes no probe read. The table gives the beats that
+can pass the read stage between two idle read cycles, and the pass times
+that follow from them.
+
+=================================== ======== ========
+Figure                              Large    Small
+=================================== ======== ========
+Beats between two idle read cycles  288      1,152
+Filter scrub pass at full load      37,376   147,968
+Cache scrub pass with no lookups    1,024    256
+=================================== ======== ========
+
+A visit's check is done at most four cycles after the later of its copy
+read and shadow read, and the first idle read cycle after that starts the
+next visit. When no set or repair takes the shadows, the next visit
+therefore starts at most 288 + 4 cycles after the one before it in the large
+build, and 1,152 + 4 in the small build. A pass of 128 words takes at most
+128 times that, 37,376 cycles in the large build and 147,968 in the small
+build, counted between two steps of FILTER_SCRUBS. Every word found
+failing adds its repair and one more visit, and every set or repair delays
+a visit by the cycle in which it takes the shadows.
+
+With no lookups, the cache scrub visits one line a cycle, so a pass takes
+one cycle per line (1,024 in the large build and 256 in the small build)
+plus the cycles of the invalidations it starts. The scrub never takes a
+lookup cycle, so under sustained lookups on both lanes a pass has no bound.
+The lines in use are then checked by the lookups that read them, and a line
+that no lookup reads cannot affect a result until one does.

@@ -21,8 +21,8 @@ Running the Models
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it in ``build/model``. A model passes when it
 reports no error within five minutes. ``make -C model switches`` runs each
-design switch of sections 6, 7.5 and 8.5 and passes only when every one of them
-ends in a counterexample. The models are not part of CI.
+design switch of sections 6, 7.5 and 8.5 and the cache parity switches, and
+passes only when every one of them ends in a counterexample. The models are not part of CI.
 
 The table gives the checked configurations and their run times in one
 ``make model`` run on an eight-core build machine. The reassembly rows were
@@ -38,6 +38,9 @@ Model                    Configuration                States       Run time
                          2 fills, 3 waiting entries,
                          3 lookup identities
 ``cache_pipeline.m``     As above with 2 ways         146,459      51 s
+``cache_pipeline.m``     As the first with 1 failing  472,290      52 s
+                         word, lane 0 only, 2 lookup
+                         identities, no liveness
 ``key_rotation.m``       1 class, 2 filters,          4,030,480    159 s
                          2 signatures, 2 key values
                          per bank, ring of 3,
@@ -58,7 +61,9 @@ match). Charges over the output allowance only withhold more cycles, which
 the model's free choice of when the port offers a segment already covers.
 The three reassembly runs and every switch were run again on the release 1.3
 model, with the state counts above and each switch ending in a
-counterexample.
+counterexample. The cache rows were run again on the release 1.4 model with
+its parity additions. The two runs without failures kept the state counts
+above, and the parity row was measured on a shared machine.
 
 Update Protocol Model
 =====================
@@ -129,9 +134,10 @@ Stages
 
 One rule is one clock cycle and updates every stage at once from the state
 before the edge. Stage s0 chooses one operation for s1 in the order replay,
-invalidation, lookup pair. Stage s1 carries out exactly that operation, so a
-lookup, an invalidation and an install never meet in one cycle. The table
-gives the work of each stage in the model and in the RTL.
+parity invalidation, command invalidation, retried lookup, lookup pair and
+scrub read. Stage s1 carries out exactly that operation, so a lookup, an
+invalidation and an install never meet in one cycle. The table gives the work
+of each stage in the model and in the RTL.
 
 ====== ===================================================================
 Stage  Work
@@ -148,7 +154,9 @@ s1     Tag compare on both lanes. A hit reads the data RAM. A miss joins
        stale. A replay step answers one waiting lookup from the landing
        buffer and, on the first step of a fill that is neither stale nor
        failed, installs the line unless the record is already in the set.
-s2     Data RAM output and landing data registered
+s2     Data RAM output and landing data registered. A hit whose data
+       word fails its parity check is discarded here and queued for a
+       parity invalidation and a retry.
 Output Lanes registered onto ``cache_compare_lane``
 ====== ===================================================================
 
@@ -162,6 +170,14 @@ The model keeps each waiting list as an ordered queue, and the RTL keeps it as
 a linked list with head and tail pointers. AR issue and the R beats are
 abstracted to one request and one return event per fill. DRAM may return the
 data it held at the request or at the return.
+
+The constant ``FAULTS`` sets how many tag or data words may fail at once. At
+0 the failure choices, the scrub pointer and the repair queue add no state, so
+the two cache pipeline runs keep their state counts in the run table. The
+parity
+configuration sets it to 1, and its failures, repair queue, scrub, properties
+and switches are given in Damson-DPI Formal Verification, section Cache
+Parity Model.
 
 Properties
 ----------
