@@ -65,7 +65,8 @@ DR-12  Output is in order, so a packet behind one   serious  The 48-cycle figure
        waiting on DRAM cannot leave within 48                record in the cache, the DRAM figure covers    latency_miss
        cycles                                                packets behind a miss
 DR-13  Filter RAM count ignored that two read       serious  2,376 macros of 64 x 64 in the large build     bloom_macros and
-       ports need two 1R1W macros                            and 648 in the small                           bloom_macros_large, and
+       ports need two 1R1W macros                            and 648 in the small, 2,448 and 720 of 128 x   bloom_macros_large, and
+                                                             64 with parity and the second shadow
                                                                                                             the macro count of
                                                                                                             ``make synth``
 DR-14  The update order was stated twice (filter    minor    Filter bits are set only after the record      command checker assertion
@@ -95,7 +96,7 @@ DR-18  Continuous one-beat packets with no          serious  The input withholds
 The plan left the exact report packing, the handling of input protocol faults
 and the timing of register writes against packets in flight to the
 specification, which now states them (Interface Specification, sections 3,
-5 and 12).
+5 and 13).
 
 Hash-Seed Rotation
 ==================
@@ -208,8 +209,9 @@ the requirements and the whole plan and looked for faults in ordinary
 operation, at the limits and against the budgets. Rows DR-33 and DR-36 are
 its findings on the rate match. Row DR-39 was found later by the all-hit
 latency test at 20 seeds and was fixed in the design and the specification
-before the release. Rows DR-34, DR-35, DR-37 and DR-38 concern parity and
-background scrub, which is not built yet.
+before the release. Rows DR-34, DR-35, DR-37 and DR-38 are its findings on
+parity and background scrub, which release 1.4 adds, and their fixes are in
+the specification (Interface Specification, section Parity and Scrub).
 
 ====== ============================================ ======== ============================================== ============================
 ID     Failing case                                 Severity Fix                                            Covered by
@@ -221,7 +223,7 @@ DR-33  Packet P with 16 queued candidates leaves    serious  The allowance is a 
        at 49, and a charge cleared when the report           is lowered early only for a packet with no
        leaves lets the output fall one beat further          candidate
        behind per packet
-DR-36  One-beat packets A and B each have 16        serious  The specification states the condition on     top_rate_match and
+DR-36  One-beat packets A and B each have 16        serious  The specification states the condition on      top_rate_match and
        candidates. B's candidates queue behind A's,          the candidates of every packet not yet         top_rate_match_large
        and B's report leaves about 63 cycles after           collected when a packet's last beat is         (condition_limit)
        it enters, though each packet alone is                accepted, together with the packet's own
@@ -231,4 +233,27 @@ DR-39  A lowering or settlement of a charge that    serious  Charges are kept pe
        those cycles back to later packets, so a              gives back only the unpaid part of its own     top_reassembly_figures
        one-beat packet behind a packet with five             packet's charge                                latency_hit (seed of the
        matches left at 49 cycles (small build)                                                              former miss)
+DR-34  Read copy 5 loses a key bit of signature S.  serious  A failing word reads as set in every cycle.    top_parity
+       A repair writes the word in cycle t while a           Only its count and log entry are left out when set_bit_in_every_beat (a
+       beat holding S probes copy 5 and reads the            its segment is written in the cycle of the     repair while the signature
+       old word. A rule that never reported a read           read                                           repeats in every beat)
+       meeting a write turned the forced hit off,
+       so S was missed. A set did the same
+DR-35  A shadow word fails. The only other source   serious  Two shadows per segment, written together and  top_parity
+       was a read copy, read in an idle read cycle           each with its own parity. A set or a repair    shadow_flip_add_cost and
+       up to 288 cycles away at full load, so an             reads both in one cycle and takes one that     both_shadows_hard
+       ADD to the word took about 300 cycles                 passes. Both failing is a hard error, and a
+       against 32 and held every later set                   set then fails its descriptor with PARITY
+DR-37  Under the adversarial workload both data RAM serious  The cache scrub never takes a lookup cycle,    top_figures and
+       read ports serve lookups in every cycle. A            and a lookup's own check counts as the visit   top_figures_large
+       scrub that took a lookup cycle after                  of its line. SCRUB_WAIT is dropped             adversarial (scrub on after
+       SCRUB_WAIT cycles without an idle one                                                                reset), top_parity_figures
+       lowered the retire rate below one candidate                                                          adversarial with the scrub
+       a cycle                                                                                              on
+DR-38  The filter scrub pass bound counted two      minor    The specification derives the bound from the   top_parity_figures_large
+       withheld cycles after every largest packet.           rate match, the allowance and the largest      (filter scrub pass time at
+       The allowance lets a packet's charge stay             packet. At most 288 beats (1,152 in the small  full load with the largest
+       unpaid, so only the spacing after a last              build) pass between two idle read cycles, and  packets)
+       beat is certain, one cycle in the large               a pass takes at most 37,376 cycles (147,968)
+       build
 ====== ============================================ ======== ============================================== ============================

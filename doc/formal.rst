@@ -4,9 +4,10 @@ Damson-DPI Formal Verification
 
 .. sectnum::
 
-The ordering rules of the verification tracker and of report and release, and
-the ownership, order and reserve rules of the reassembly buffer, are checked
-with SymbiYosys on the layout build. Each unit is placed in a harness
+The ordering rules of the verification tracker and of report and release,
+the ownership, order and reserve rules of the reassembly buffer, and the
+filter scrub's visit bound and repair sources are checked with SymbiYosys on
+the layout build. Each unit is placed in a harness
 that drives its inputs from free variables and constrains them, with
 ``assume``, to the contracts of its neighbours in the architecture document
 (section "Unit Interfaces"). A checker module keeps ghost state (shadow slot
@@ -49,6 +50,9 @@ File                                   Contents
 ``formal/dmsn_reassembly_formal.sv``   Reassembly checker and its ghost state
 ``formal/dmsn_reassembly_harness.sv``  Reassembly harness, ingress model, contract, covers
 ``formal/dmsn_reassembly.sby``         Reassembly runs, one task per property group
+``formal/dmsn_bloom_scrub_formal.sv``  Scrub visit and write source checker
+``formal/dmsn_bloom_scrub_harness.sv`` Filter scrub and write path harness, read pipelines
+``formal/dmsn_bloom_scrub.sby``        Filter scrub runs
 ``formal/Makefile``                    Runs every task and prints the results
 ====================================== ===================================================
 
@@ -60,7 +64,11 @@ flop models. The tracker sources are ``dmsn_tracker.sv`` and
 ``dmsn_reorder.sv`` and ``dmsn_egress.sv``. The reassembly sources are
 ``dmsn_reassembly.sv``, ``dmsn_reassembly_reader.sv`` and
 ``dmsn_reassembly_free_list.sv``, with 64 held lines of 64 bytes, 8
-descriptors, 4 hole entries and a largest packet of 16 lines.
+descriptors, 4 hole entries and a largest packet of 16 lines. The filter
+scrub sources are ``dmsn_bloom_scrub.sv`` and ``dmsn_bloom_write.sv``, with
+3 physical filters of 8 segments and 8 words of 33 bits a segment. The scrub
+visit and cover tasks set the harness parameter ``WORD_ADDRESS_BITS`` to 2,
+which gives 4 words a segment.
 
 Harnesses
 =========
@@ -514,6 +522,236 @@ copy of the reassembly harness with the quiet contract removed failed
 ``reassembly_release_once`` in cycle 14, because the reader then starts a list
 that a join still extends, so the order terms are evaluated.
 
+Filter Scrub
+============
+
+Harness
+-------
+
+The scrub harness connects the filter scrub to the write path as the Bloom
+array does, and copies the array's two scrub read pipelines. A cycle with no
+beat at the read stage reads the pointer word in every copy, and its check
+returns three cycles later. A shadow scrub read, made by the write path in
+every cycle in which it takes no set or repair, returns its check two cycles
+later. A change to either latency in ``dmsn_bloom.sv`` must be copied into
+the harness. The table gives the inputs.
+
+===================== ==========================================================
+Input                 Behaviour
+===================== ==========================================================
+Beat valid            Free, so any cycle may carry a beat
+Write commands        Free sets, clears and family writes, each naming one of
+                      the 3 filters, with free hash indexes
+Shadow read data      Free 33-bit words for both shadows of every segment, so
+                      any word may fail its parity
+Check results         Free failure flags for the copy and shadow checks
+                      (source and cover tasks), none in the visit task
+Scrub enable          Held high. The scrub starts when the reset sweep ends
+===================== ==========================================================
+
+Properties
+----------
+
+An idle cycle is a cycle in which the scrub is active, no beat is at the read
+stage and the write path makes a shadow scrub read. The checker keeps one
+ghost counter per word of the idle cycles since the pointer last left it.
+With every check passing, a word is visited at most 5 idle cycles after the
+pointer reaches it. The first idle cycle reads the word in the copies and the
+shadows, and the pointer moves one cycle after the later of the two checks
+(four cycles after the read). A pass therefore takes at most ``5 WORDS``
+idle cycles (20 with 4 words, 40 in the layout build and 640 in the large
+and small builds), and every word is visited again within that many idle
+cycles. The specification's figure of
+``WORDS`` idle cycles is the least a pass can take, because the read stage
+reads the pointer word in every idle cycle while its check is on the way.
+The table gives the properties.
+
+=========================== ============================================== ============ ==============
+Property                    Statement                                      Kind         Task
+=========================== ============================================== ============ ==============
+``bloom_scrub_visit``       No word waits more than ``5 WORDS`` idle       pdr          ``scrub_visit``
+                            cycles since the pointer last left it, until
+                            a check fails
+``bloom_write_source``      Every segment written by a set or repair takes induction    ``scrub_source``
+                            its data from the newest forwarded write, else
+                            from shadow A if A passes, else from shadow B,
+                            and the word taken passes its parity check
+``bloom_write_parity``      Every word written to the filter arrays has    induction    ``scrub_source``
+                            even parity
+``bloom_invariant_forward`` The words of the two writes in flight have     induction    ``scrub_source``
+                            even parity
+=========================== ============================================== ============ ==============
+
+The source properties close by k-induction at depth 4 without added
+invariants, with 8 words a segment. The visit property is proved for every
+depth by abc ``pdr`` with 4 words a segment. With 8 words, ``pdr`` reached
+frame 47 in 98 s without a result, and a bounded run needs about 60 cycles
+before a counter can pass 40, so the layout size is not run. A copy of the
+write unit that takes shadow A whether or not it passes failed
+``bloom_write_source``. A copy of the
+checker with a bound of 4 idle cycles a word failed at step 22, so the bound
+of 5 is needed.
+
+The Bloom array checker (``rtl/checkers/dmsn_bloom_checker.sv``) carries
+``bloom_scrub_visit``, ``bloom_write_source`` and ``bloom_write_parity`` as
+concurrent assertions in every simulation of the array, with one idle count
+per word. There an idle cycle is one without a probe read, which is a cycle
+with no beat or with a beat whose window-valid mask is zero, as in
+``dmsn_bloom.sv``. The unit tests of the filter, the top-level parity and scan
+tests and the lint of the three builds pass with them.
+
+The scrub reach task, with 4 words a segment, covers the end of the reset
+sweep, a completed pass, a word whose counter reaches the bound of 20, a set
+written and a set failed, a
+repair with and without a hard segment, a scrub hard error and a set that
+takes a forwarded word. Every cover was reached, the sweep's end in step 5,
+a repair in step 12, a pass in step 24 and the bound of 20 in step 25, so
+the bound is met.
+
+Cache Parity Model
+==================
+
+The record cache's parity rules are checked in the Murphi model of the cache
+pipeline (``model/cache_pipeline.m``, described in Damson-DPI Update Protocol
+and Cache Models, section Cache Pipeline Model). The model follows the cache
+RTL stage for stage. The table gives what it adds.
+
+=================== ==========================================================
+Part                Behaviour
+=================== ==========================================================
+Failures            A tag entry or one data copy of a valid line fails in the
+                    cycle in which a read first meets it (a tag probe of the
+                    set, a hit on lane ``p`` reading copy ``p``, or a scrub
+                    read). ``FAULTS`` failing words may exist at once, and a
+                    new failure waits until the last one has been repaired.
+Tag check           Every probe of a set (lookup, replay, invalidation)
+                    clears its failing ways, which neither hit nor count as
+                    present at an install and are free for it
+s2 check            A hit whose data word fails reaches s2, where its result
+                    is discarded and a repair entry is queued. A retried
+                    lookup that fails there again is answered with the error
+                    flag and queues an entry without a retry.
+Repair queue        Entries in order, each an invalidation of the record and,
+                    for a lookup, its retry. The head's invalidation goes
+                    ahead of a command invalidation, and its retry enters on
+                    lane 0 once no command invalidation waits and a fill entry
+                    and a waiting entry are free. New lookups wait while the
+                    queue holds an entry.
+Parity invalidation The command invalidation path (tags cleared, fills of the
+                    record marked stale) without the done pulse
+Scrub               A pointer over the ways of the set. In a cycle with no
+                    operation for the tag stage a valid line is read (tag and
+                    both copies), an invalid one is skipped. A tag failure
+                    clears the way, a data failure queues an entry without a
+                    retry. A hit on the pointer's line moves the pointer.
+=================== ==========================================================
+
+A scrub read that finds no failure changes no state and is left out of the
+model. The properties added to those of the cache pipeline model are given
+in the table.
+
+=================================== =============================================
+Property                            Check
+=================================== =============================================
+No result from a failed word        A result without the error flag never comes
+                                    from a failing data word
+Data equals DRAM                    Every result without the error flag carries
+                                    the lookup's record, no older than the last
+                                    invalidation's done before its acceptance
+Retry after the invalidation        A retried lookup never reads the line whose
+                                    failure sent it back
+Retried lookup misses               A retried lookup never hits, so it is
+                                    answered from a fill and retried once at most
+Repair queue never overflows        At most ``REPAIRS`` (3) entries
+A passing tag names its record      A valid way whose tag passes holds the data
+                                    of the record its tag names
+=================================== =============================================
+
+The parity configuration (``cache_parity``) runs with one failing word at a
+time, two records, one way, two fills, lane 0 only and two lookup identities.
+With liveness and with two lanes or three identities it did not end within
+the five minutes a model may run, so the property that every lookup and
+every invalidation completes is checked only by the cache pipeline runs
+without failures. With ``FAULTS`` 0 the cycle rule has a single failure
+choice and the scrub pointer is held, because a scrub read without a failure
+changes nothing. The two cache pipeline runs therefore keep the state counts
+and rule firings of the model without parity (Damson-DPI Update Protocol and
+Cache Models, section Running the Models).
+
+The table gives one run of each target with the verifier's default threads
+on the shared 8-core machine, next to one other job.
+
+========================= ============================== ========= ========
+Target                    Configuration                  States    Time (s)
+========================= ============================== ========= ========
+``cache_pipeline``        ``FAULTS`` 0, with liveness    79,358    46
+``cache_pipeline_ways2``  As above with 2 ways           146,459   76
+``cache_parity``          Parity configuration           472,290   52
+========================= ============================== ========= ========
+
+The cache switches ``MERGE_COMPLETED``, ``SKIP_PRESENT`` and ``STALE_AT_S0``
+of the model without failures still end in their counterexamples.
+``MERGE_COMPLETED`` fails only in the liveness check after the full search
+(180,580 states), which took 241 s of the 300 s limit in this run.
+
+Findings
+--------
+
+The model settled the following points.
+
+1. With one repair entry per failure, whose invalidation passes just before
+   its retry, a retried lookup always misses. Every fill of the record is
+   stale after the invalidation and no lookup is accepted before the retry.
+   The path in which a retried lookup fails again and is answered with the
+   error flag cannot be reached from the ports. It can be reached only by a
+   backdoor write of the tag between the invalidation and the retry.
+2. The stale mark of a parity invalidation is not needed for the data, since
+   a fill in flight holds the DRAM record unless a command invalidation has
+   already marked it. It is what keeps a retried lookup from hitting a line
+   installed by a fill that was in flight across the invalidation (switch
+   ``NO_STALE_MARK``).
+3. A lookup failure and a scrub failure of one line queue two entries, and
+   each invalidation leaves the line invalid, in either order with a command
+   invalidation.
+4. The model takes the RTL's order, a parity invalidation ahead of a waiting
+   command invalidation and a command invalidation ahead of a retry. The
+   reverse order of the two invalidations is not checked.
+
+Counterexamples
+---------------
+
+With every switch false the parity configuration finds no error. Each switch
+in the table removes one rule and ends in the counterexample given. The
+switches run with the parity configuration (``SCRUB_BUSY`` with two ways,
+``RETRY_UNCOUNTED`` with three lookup identities). In the run of the table
+above each ended within 2 s after 1,135 to 38,278 states. With several
+verifier threads the count at the counterexample varies from run to run.
+
+=================== ============================== ==========================================
+Switch              Property violated              Trace
+=================== ============================== ==========================================
+``RETRY_EARLY``     Retry after the invalidation   A line is installed, a hit fails in copy
+                                                   0, and its retry enters s1 before the
+                                                   repair invalidation and reads the line
+``TAG_UNCHECKED``   Data equals DRAM               Record 0 is installed, its tag fails so
+                                                   that it names record 1, and a lookup of
+                                                   record 1 hits and receives record 0
+``SCRUB_BUSY``      Data equals DRAM               Records 0 and 1 fill both ways, and a
+                                                   scrub read in a lookup cycle of record 0
+                                                   takes the RAM address, so the lane
+                                                   receives record 1
+``NO_STALE_MARK``   Retried lookup misses          A lookup misses while the record's fill
+                                                   returns and opens a second fill, the first
+                                                   installs, a hit fails, and the second fill
+                                                   returns after the invalidation, installs
+                                                   the record, and the retry hits it
+``RETRY_UNCOUNTED`` Tables never overflow          A second fill of a record is open when a
+                                                   hit on it fails, a lookup of the other
+                                                   record accepted in the same cycle takes
+                                                   the last fill entry, and the retry enters
+                                                   and misses with no fill entry free
+=================== ============================== ==========================================
+
 Running
 =======
 
@@ -554,7 +792,14 @@ Task                         Kind         Result Time (s)
 ``reassembly_order``         bmc, 22      pass         68
 ``reassembly_reserve``       bmc, 30      pass         98
 ``reassembly_reach``         cover, 48    pass        239
+``bloom_scrub_visit``        pdr          pass         35
+``bloom_scrub_source``       induction    pass         14
+``bloom_scrub_reach``        cover, 40    pass        322
 ============================ ============ ====== ========
+
+The scrub tasks were timed in a run of their own targets
+(``make -C formal bloom_scrub_visit bloom_scrub_source bloom_scrub_reach``),
+two at a time, and are not part of the 435 s above.
 
 Simulation
 ==========
@@ -720,6 +965,24 @@ but the ingress group failed in its episode term after 299 s, because the
 count of lines held by holding entries still ranges over all 64 lines. The
 property tasks were not run to an end on this form, so it is not part of
 ``make formal`` and every reassembly property stays bounded.
+
+The scrub visit bound is proved with 4 words a segment, and only for passes
+in which every check passes and the scrub stays enabled. Repairs, clears that
+hold a repair and the settle wait after a repair add cycles that depend on
+the write path, so no bound is claimed for a pass that meets a failure. The
+harness copies the Bloom array's read pipelines instead of instantiating the
+array, so the probe reads, the copy RAMs and the probe failure count are not
+part of the proof.
+
+The cache parity model leaves out the following.
+
+1. Liveness with failures, more than one failing word at a time, lane 1 and
+   more than two lookup identities in the parity configuration.
+2. A failure of a word that no read meets, the valid bit read as clear after
+   a tag flip, and two flipped bits in one word.
+3. The scrub's pass count, the counters, the parity log and the interrupt
+   causes.
+4. The reset sweep and a scrub enable that changes during a pass.
 
 The reassembly harness leaves out the hold window, the sequence compare and
 the flow lookup. Any segment may be held, joined, refused or scanned within

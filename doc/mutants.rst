@@ -98,7 +98,7 @@ A surviving mutant must be killed by a new test case or proved equivalent to
 the original RTL. At most two rows of the whole table may be waived, each with
 a written reason in section `Waivers`_. The proofs of section
 `Equivalence Proofs`_ are not rerun by ``make mutants``, because they take
-about 14 minutes.
+about an hour.
 
 Results
 =======
@@ -113,9 +113,22 @@ place. Row 7 left it when the keyed hash unit repeated its line
 the distance at which the runner looks for a moved line, so the runner can no
 longer tell which copy the row names. Its equivalence proof left with it.
 Rows 33 to 42 were drawn on the lines added for hash-seed rotation, rows
-43 to 53 on the lines added for TCP reassembly, and rows 54 to 65 on the lines
+43 to 53 on the lines added for TCP reassembly, rows 54 to 65 on the lines
 of the output allowance (the rate match, the collector's lowering, the
-settlement in egress and the tracker's write order).
+settlement in egress and the tracker's write order), and rows 66 to 77 on the
+lines of parity and scrub (filter array, record cache, registers and command
+engine), with
+``python3 scripts/mutants.py draw --since 2d2d5db bloom:4:bloom_parity
+cache:4:cache_parity regs:2:regs command:2:command`` run on the uncommitted
+parity sources. Row 11 left the table when the filter scrub rewrote its line,
+the read enable of a filter copy's port, which now reads the stage-1 enable
+alone because idle cycles load the scrub's enables into the same register.
+
+The rows of the filter, cache, register and command units (9, 10, 25 to 28,
+30, 35 to 42, 53 and 66 to 77) were run with
+``python3 scripts/mutants.py run --jobs 3 bloom cache regs command`` on the
+parity sources. All were killed except rows 74 and 76. Row 74 was then proved
+equivalent, and row 76 is waived (below).
 
 The rows of the ingress, collector, release and tracker units (1, 3, 4, 12,
 17 to 19, 22 to 24, 32, 49 to 52 and 54 to 65) were run again with
@@ -162,7 +175,6 @@ Id   Test       Line                                      Outcome
 8    hash       ``front/dmsn_hash.sv:63``                 Killed (``idle_after_reset``)
 9    bloom      ``front/dmsn_bloom_write.sv:160``         Killed
 10   bloom      ``front/dmsn_bloom_write.sv:155``         Killed
-11   bloom      ``front/dmsn_bloom.sv:191``               Waived
 12   collector  ``front/dmsn_collector.sv:115``           Killed
 15   history    ``back/dmsn_history.sv:103``              Equivalent, proved
 16   history    ``back/dmsn_history.sv:296``              Waived
@@ -214,6 +226,18 @@ Id   Test       Line                                      Outcome
 63   release    ``back/dmsn_egress.sv:567``               Killed
 64   tracker    ``back/dmsn_tracker_entries.sv:430``      Equivalent, proved
 65   tracker    ``back/dmsn_tracker_entries.sv:445``      Killed
+66   bloom      ``front/dmsn_bloom_scrub.sv:99``          Killed
+67   bloom      ``front/dmsn_bloom.sv:558``               Killed
+68   bloom      ``front/dmsn_bloom_write.sv:177``         Killed
+69   bloom      ``front/dmsn_bloom_scrub.sv:124``         Killed
+70   cache      ``back/dmsn_cache_report.sv:124``         Killed
+71   cache      ``back/dmsn_cache_scrub.sv:64``           Killed
+72   cache      ``back/dmsn_cache.sv:225``                Killed
+73   cache      ``back/dmsn_cache.sv:344``                Killed
+74   regs       ``control/dmsn_regs.sv:92``               Equivalent, proved
+75   regs       ``control/dmsn_regs.sv:398``              Killed
+76   command    ``control/dmsn_command_filter.sv:271``    Waived
+77   command    ``control/dmsn_command.sv:255``           Killed
 ==== ========== ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
@@ -267,16 +291,20 @@ because two identical wide shifters can stall the SAT solver. In mutant 15
 the history window shifter was the one partition left to PDR. A scratch run
 with the same reads on mutant 5, which the window test kills, failed on the
 window history register, so the flow does see a one-line change. The table
-gives the proofs, run with 8 eqy jobs.
+gives the proofs, run with 8 eqy jobs, except row 74, which ran with 4 jobs
+on a machine shared with other runs. Row 74 changes an elaboration check of
+``dmsn_regs`` that holds with either compare for the package's 31 counters,
+so both sides build the same logic and every partition is proved.
 
-==== ================= ============================ ========== ====== ==========
-Id   Module            Configuration                Partitions Result Time
-==== ================== ============================ ========== ====== ==========
-6    ``dmsn_window``    ``formal/mutants/m6.eqy``    141        PASS   9 s
-15   ``dmsn_history``   ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
-55   ``dmsn_rate_match``  ``formal/mutants/m55.eqy`` --         PASS   under 1 min
-58   ``dmsn_rate_match``  ``formal/mutants/m58.eqy`` --         PASS   under 1 min
-==== ================== ============================ ========== ====== ==========
+==== ===================== ============================ ========== ====== ==========
+Id   Module                Configuration                Partitions Result Time
+==== ===================== ============================ ========== ====== ==========
+6    ``dmsn_window``       ``formal/mutants/m6.eqy``    141        PASS   9 s
+15   ``dmsn_history``      ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
+55   ``dmsn_rate_match``   ``formal/mutants/m55.eqy``   --         PASS   under 1 min
+58   ``dmsn_rate_match``   ``formal/mutants/m58.eqy``   --         PASS   under 1 min
+74   ``dmsn_regs``         ``formal/mutants/m74.eqy``   7,384      PASS   42 min 50 s
+==== ===================== ============================ ========== ====== ==========
 
 Mutants 55 and 58 turn a ``>`` into ``>=`` in front of a subtraction whose
 result is then zero in the equal case either way (the saturated unpaid total
@@ -328,33 +356,24 @@ shows that it checks the count.
 
 The table gives these proofs.
 
-==== ======================= ============================ ========== ======
-Id   Module                  Configuration                Result     Time
-==== ======================= ============================ ========== ======
-47   ``dmsn_reassembly``     ``formal/mutants/m47.sby``   PASS       1 s
-48   ``dmsn_reassembly``     ``formal/mutants/m48.sby``   PASS       1 s
-57   ``dmsn_ingress`` small  ``formal/mutants/m57.sby``   PASS       under 1 min
-64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``  PASS       under 1 min
-==== ======================= ============================ ========== ======
+==== ======================== ============================ ========== ===========
+Id   Module                   Configuration                Result     Time
+==== ======================== ============================ ========== ===========
+47   ``dmsn_reassembly``      ``formal/mutants/m47.sby``   PASS       1 s
+48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   PASS       1 s
+57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   PASS       under 1 min
+64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``   PASS       under 1 min
+==== ======================== ============================ ========== ===========
 
 Waivers
 =======
 
-Two rows are waived (``MUTANT_WAIVED ?= 11 16``). The table gives the
+Two rows are waived (``MUTANT_WAIVED ?= 16 76``). The table gives the
 reasons.
 
 ==== ==============================================================================
 Id   Reason
 ==== ==============================================================================
-11   The mutant enables a filter copy's read port whenever the stage-1 beat is
-     valid or the port had a probe, so the RAMs are read for probes that no
-     class needs. A port's read data reaches ``bloom_collector_hit`` only through
-     the classes mapped to that filter, and the hit of each is masked by its own
-     window valid bit. The original reads a port exactly when one of those bits
-     is set, and the output registers load only for a valid beat, so no port
-     value changes and only RAM read power rises. No port-level test can see
-     it. A partitioned eqy proof cannot show it either, because the masked read
-     data are state held across idle cycles.
 16   The mutant resets the beat read valid of the history buffer to 1, so
      ``history_release_read_data`` loads once from the release copy after reset
      with no read in flight. A beat read's data is defined only
@@ -362,6 +381,13 @@ Id   Reason
      Microarchitecture, section 3, History buffer), and every read loads the
      register again by then, so the port differs only in a value the interface
      leaves undefined.
+76   The mutant resets the command engine's finished flag of a filter sequence
+     to 1. In the first cycle after reset the flag reads as a finished
+     sequence with no set in flight, which clears it, so from the second cycle
+     the mutant's state is the original's. The engine reads the flag only in
+     its filter state, which it enters for a descriptor, and it takes no
+     descriptor before the initialization sweep ends, thousands of cycles
+     later. No port can show the difference, and no ghost proof was written.
 ==== ==============================================================================
 
 Files

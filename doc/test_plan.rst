@@ -30,7 +30,7 @@ Input Stream
 ------------
 
 The table covers the input sideband, the beat rules and the input
-acceptance (specification section 3).
+acceptance (specification sections 3 and 15.1).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -74,7 +74,7 @@ was repaid gives nothing back                                                   
 Charges pending until stage 3, two at once  ingress_large (report_charges),              ``pending_repaid``, ``two_pending``
 in the large build, a diverted segment's    top_reassembly_limits
 charge dropped
-Spacing after a last beat, two cycles while ingress (report_charges), top_reassembly    --
+Spacing after a last beat, two cycles while ingress (report_charges), top_reassembly     --
 reassembly is active
 All-hit latency of the latency workload at  top_rate_match, top_rate_match_large         --
 20 seeds, a candidate burst and a one-beat  (latency_sweep, burst_then_short,
@@ -123,7 +123,7 @@ Back-to-back packets of one flow            ingress (one_beat_segments_back_to_b
 Output Stream and Reports
 -------------------------
 
-The table covers the output stream and the report (specification section 4).
+The table covers the output stream and the report (specification section 5).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -149,7 +149,7 @@ Beat Width
 
 The table covers the corners that fall on beat boundaries. They are run on
 the 32-byte beats of the large build (specification sections 3.2, 3.4
-and 4.2).
+and 5.2).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -177,7 +177,7 @@ Matching
 --------
 
 The table covers the match rule and the record checks (specification
-sections 5 and 7.1).
+sections 6 and 8.1).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -214,7 +214,7 @@ Filters and Bucket Table
 ------------------------
 
 The table covers the hashes, filters and bucket chains (specification
-sections 6 and 7.2).
+sections 7 and 8.2).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -235,8 +235,8 @@ Verification Back End
 ---------------------
 
 The table covers the queues and races of the tracker, cache and release that
-the specification bounds through its latency and ordering rules (sections 11
-and 12).
+the specification bounds through its latency and ordering rules (sections 13
+and 15).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -268,7 +268,7 @@ Command Ring
 ------------
 
 The table covers the command ring, its opcodes, its failures and the update
-sequence of the host (specification sections 8 and 9).
+sequence of the host (specification sections 9 and 10).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -344,8 +344,8 @@ Hash-Seed Rotation
 ------------------
 
 The table covers the keyed filter hashes, the key banks, the filter
-families and the rotation procedure (specification sections 6, 8, 9.1, 10
-and 12).
+families and the rotation procedure (specification sections 7, 9, 10.1, 11
+and 13).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -492,13 +492,13 @@ fail when a figure misses its target.
 Registers, Counters and Interrupts
 ----------------------------------
 
-The table covers the register file (specification section 10).
+The table covers the register file (specification section 11).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Reset values, access types and strobes      regs (reset_values, read_write_and_strobes)  --
-VERSION reads 0x0103 and ignores whole-word top_registers (version_register)             --
+VERSION reads 0x0104 and ignores whole-word top_registers (version_register)             --
 and single-byte writes, which are answered
 OKAY
 Unmapped address answered with SLVERR       regs (unmapped_slverr)                       ``read_slverr``, ``write_slverr``
@@ -518,7 +518,7 @@ Reset and Initialization
 ------------------------
 
 The table covers reset and the initialization sweep (specification
-section 11).
+section 12).
 
 =========================================== ============================================ ===========================================
 Feature                                     Tests                                        Cover points
@@ -542,11 +542,188 @@ Register read during the initialization     top_registers (version_register)    
 sweep
 =========================================== ============================================ ===========================================
 
+Parity and Scrub
+----------------
+
+The table covers the parity checks, the filter and cache scrubs, repairs,
+hard errors and the parity registers, with the meetings and figures that
+parity adds (specification sections 11, 13, 14 and 15). Every top-level test
+keeps CTRL.SCRUB_ENABLE set unless it clears it itself, so both scrubs run
+under every top-level workload. The top-level parity tests flip or hold
+stored bits through a backdoor into the filter and cache RAMs.
+cache_parity_large and cache_parity_layout run the cases of cache_parity on
+the large and layout builds.
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Filter words of 33 bits with even parity,   bloom_parity, bloom_macros_sim, top_parity   --
+written alike into both shadows and every   (shadow_flip_add_cost, repair_meets_set,
+read copy by the sweep, sets, clears and    flips_during_clear)
+repairs
+Cache tag parity over the tag and valid     cache_parity (tag_parity_on_lookup,          --
+bit, written at every install and           scrub_tag_failure, data_parity_retry)
+invalidation, and 12 data parity bits a
+line
+Failing probe word reads as set on the read bloom_parity (probe_failure_reads_set),      ``probe_forced_hit``
+port that reads it, so an upset adds        top_parity (set_bit_in_every_beat,
+candidates and never removes a match        clear_bit_flip, parity_bit_flip),
+                                            top_parity_figures, top_parity_figures_large
+                                            (bad_word_candidates)
+PROBE_PARITY steps once a cycle with a      bloom_parity (probe_failure_reads_set),      ``filter_event_under_traffic``
+failing read and logs ON_USE at word 0,     top_parity (set_bit_in_every_beat,
+with no cause and no repair, also while the scrub_disabled)
+scrub is off
+Filter scrub passes with nothing failing,   bloom_parity (scrub_clean_passes),           ``scrub_pass_completed``
+counted in FILTER_SCRUBS at each wrap of    top_parity (first_access_after_reset),
+the pointer                                 top_parity_cache (scrub_pass_counts),
+                                            top_registers (parity_registers)
+Repair of a failing read copy from shadow   bloom_parity (scrub_repairs_copy,            ``repair_from_shadow_a``,
+A, of a failing shadow from the other       scrub_repairs_shadow_a,                      ``repair_from_shadow_b``,
+shadow, and of a copy and shadow A together scrub_repairs_shadow_b,                      ``cause_parity_corrected``
+from shadow B, each counted once and logged scrub_repairs_copy_and_shadow_a),
+BY_SCRUB                                    bloom_macros_sim, top_parity (two_copies,
+                                            clear_bit_flip, parity_bit_flip)
+Both shadows of a segment failing give a    bloom_parity (scrub_hard_both_shadows),      ``hard_both_shadows``,
+hard error with nothing written, reported   top_parity (both_shadows_hard)               ``cause_parity_hard``
+again on every pass
+Segment failing again right after its       bloom_parity (scrub_hard_after_repair),      ``hard_after_repair``,
+repair gives a hard error, and is repaired  top_parity (stuck_filter_bit)                ``parity_log_overflow``
+on a later pass once the bit is released
+Clearing SCRUB_ENABLE stops both scrubs at  bloom_parity (scrub_clean_passes),           ``scrub_turned_off``,
+their pointers, and setting it again goes   cache_parity (scrub_passes), top_parity      ``scrub_off_under_traffic``
+on from there                               (scrub_disabled), top_parity_cache
+                                            (scrub_disabled), top_registers
+                                            (parity_registers)
+Single flips under sets and probes all      bloom_parity (random_flips_under_traffic)    --
+repaired, with every member probed after
+its set hitting
+Random traffic with ADD and DELETE and      top_parity_random (random_flips,             ``cache_event_during_fill``
+single flips in filter words and cache      random_flips_second_seed),
+lines, every filter flip repaired once, no  top_parity_random_large (random_flips)
+hard error and both scrubs passing
+Set that takes a passing shadow corrects a  top_parity (shadow_flip_add_cost),           --
+single failed shadow without a count or log top_parity_figures, top_parity_figures_large
+entry, within the ADD cost (DR-35)          (add_cost_failed_shadow)
+Set that finds both shadows of a segment    bloom_parity (set_failed_both_shadows)       ``set_failed``
+failed writes no segment and is reported
+failed two cycles after its accept, counted
+in FILTER_HARD and logged ON_SET
+ADD failing with PARITY (code 11) after its command (parity_refused_sets), top_parity    ``failed_parity``,
+link, with its commit not published, also   (both_shadows_hard)                          ``failed_parity_add_new_row``
+an ADD with new row, whose row stays in use
+INSERT failing with PARITY, and an ADD to a command (parity_refused_sets)                ``failed_parity_insert``,
+class under rebuild with either its live                                                 ``set_refused_after_passed``
+set or its spare set refused
+PARITY failures among random descriptors    command (parity_refused_random)              ``failed_parity``
+Host recovery from a PARITY failure: the    top_parity (both_shadows_hard)               --
+ADD replaced by a NOP, a restart, and a
+rebuild of the class that retires the
+failed filter
+Tag entry failing on a lookup neither hits  cache_parity (tag_parity_on_lookup,          ``tag_failure_on_lookup``
+nor stays valid, counted once per lane,     tag_parity_other_way, tag_parity_both_lanes,
+also a failing way beside the hit way, and  tag_parity_replay_and_invalidation),
+replays and invalidations check their set   top_parity_cache (tag_flip)
+Hit failing data parity dropped, its line   cache_parity (data_parity_retry),            ``data_failure_retried_from_fill``
+invalidated and the lookup answered from a  top_parity_cache (data_flip_refetch)
+new fill, on either lane
+Retries waiting for a free fill entry       cache_parity (data_parity_full_fill_table)   ``retry_waits_for_fill``,
+                                                                                         ``repairs_queued``
+Retried lookup failing again goes to the    cache_parity (data_parity_twice),            ``data_failure_twice``
+comparator with an error, so its candidate  top_parity_cache (stuck_data_bit)
+ends with the scan-error flag and
+PARITY_HARD is raised
+Cache scrub finding a failing tag entry,    cache_parity (scrub_tag_failure,             ``scrub_tag_failure``,
+valid or not, and a failing data word in    scrub_data_failure), top_parity_cache        ``scrub_data_failure``
+either copy, counted once for the line      (scrub_finds_idle_line)
+Cache scrub pass of one cycle a line with   cache_parity (scrub_passes),                 ``scrub_pass_done``
+no lookups, counted in CACHE_SCRUBS         top_parity_cache (scrub_pass_counts),
+                                            top_parity_figures, top_parity_figures_large
+                                            (cache_scrub_passes)
+Random lookups and updates with flips in    cache_parity (random_parity)                 --
+tags and data, every lookup answered once
+with correct data
+CTRL reads 0x21 and PARITY_LOG 0 after      regs (reset_values, read_write_and_strobes,  --
+reset, and SCRUB_ENABLE follows CTRL bit 5  parity_counters_and_scrub), top_registers
+                                            (reassembly_registers)
+Counters 24 to 30 through SNAPSHOT, the     regs (parity_counters_and_scrub),            --
+error counters at 0 after reset             top_registers (parity_registers)
+PARITY_LOG fields for every array and kind, regs (parity_log_fields, parity_log_random), ``parity_log_overflow``
+the latest event kept with OVERFLOW, and    top_parity (log_overflow), top_registers
+the clear by bit 31 alone                   (parity_registers)
+Location of a filter event (filter,         top_parity, bloom_parity, cache_parity,      --
+segment, word) and of a cache event (set,   cache_parity_large, cache_parity_layout,
+way, word) in each build                    regs (c_header_agrees)
+Causes PARITY_CORRECTED and PARITY_HARD     regs (interrupts), top_parity                ``cause_parity_corrected``,
+with their enable bits and ``irq``          (set_bit_in_every_beat, both_shadows_hard,   ``cause_parity_hard``
+                                            stuck_filter_bit), top_parity_cache
+                                            (data_flip_refetch)
+Repair and set of one word up to two cycles bloom_parity (repair_behind_set,             ``repair_and_set_same_word``
+apart in either order, also a set taken as  set_behind_repair, set_two_behind_repair),
+the scrub ends its visit of the word, the   top_parity (repair_meets_set)
+later write taking the earlier data
+Set and a probe of one word in one cycle,   bloom_parity                                 ``probe_failed_while_written``
+the probe reading the old word and a        (probe_failure_in_written_segment)
+failing one as set, with no count or log
+entry (DR-34)
+Scrub and a background clear, with no       bloom_parity (scrub_waits_for_clear),        ``scrub_waits_for_clear``
+repair of the filter under clear and the    top_parity (flips_during_clear)
+scrub waiting at the word
+Repairs during REBUILD, SWAP and a key      top_parity (flips_during_rebuild,            --
+rotation to bank B, with families and       flips_during_swap,
+holds-bits flags as without them            flips_during_key_rotation)
+Cache parity invalidation and an ADD or     cache_parity                                 ``scrub_meets_command_invalidation``
+DELETE invalidation of one line, a few      (scrub_meets_command_invalidation),
+cycles apart in either order                top_parity_cache (scrub_meets_invalidation)
+Parity invalidations of a line with lookups cache_parity (data_parity_burst,             ``repairs_queued``
+of it in flight and its refetch             random_parity)
+outstanding, every lookup answered once
+from a fill
+Cache scrub and lookups, with no lookup     cache_parity (scrub_lookup_visits)           ``lookup_visits_scrub_line``
+cycle taken, a hit on the pointer's line
+counting as its visit, and a line that no
+lookup reads holding the pointer
+Reset at a repair, up to three cycles after top_parity (reset_during_repair)             --
+it and at a random time after a flip,
+leaving the log, counters and causes clear
+and the word sound
+Packets and ADDs that wait for the sweep    top_parity (first_access_after_reset)        --
+meet written words and give no parity event
+SCRUB_ENABLE cleared during the sweep,      top_parity (scrub_disabled_in_sweep)         --
+after which no scrub pass starts
+Clearing write of PARITY_LOG and an event   regs (parity_log_clear_timing,               ``parity_clear_meets_event``
+in one cycle, the event kept with VALID set parity_log_random), top_parity
+and OVERFLOW clear, swept across the event  (log_clear_meets_event)
+cycle at the top level
+Filter and cache events in one cycle, the   regs (parity_log_fields,                     ``parity_events_tie``
+cache event logged and OVERFLOW set         parity_log_clear_timing, parity_log_random)
+Latency of a packet whose record read fails top_parity_cache (data_flip_refetch),        --
+data parity while its other reads hit,      cache_parity (data_parity_retry_latency)
+checked against 48 cycles plus one DRAM
+latency, and the retry four cycles behind a
+plain miss
+Line rate and all-hit latency at 20 seeds   top_parity_figures, top_parity_figures_large --
+with both scrubs on                         (line_rate_scrub, latency_hit_scrub,
+                                            latency_hit_scrub_first_seeds,
+                                            latency_hit_scrub_last_seeds)
+Retire rate of the adversarial workload     top_figures (adversarial),                   --
+with the cache scrub on, which takes no     top_parity_figures, top_parity_figures_large
+lookup cycle (DR-37)                        (adversarial_scrub)
+Filter scrub pass with the largest packets  top_parity_figures, top_parity_figures_large --
+back to back, within the pass bound of each (filter_scrub_full_load, line_rate_scrub)
+build (DR-38)
+=========================================== ============================================ ===========================================
+
+The figures with the scrub on are measured by top_parity_figures and
+top_parity_figures_large, and each case fails when its figure misses its
+target. bad_word_candidates compares CANDIDATES, with one filter word failing
+in every read copy, against the model, which takes that word as all ones.
+
 Timing Figures
 --------------
 
 The latency, line-rate, candidate-rate and ADD-cost figures of the
-specification (section 13) are measured by top_figures, top_figures_large,
+specification (section 15) are measured by top_figures, top_figures_large,
 top_line_rate_large, top_line_rate_long_large, tracker (two_records_rate,
 latency), release (retire_rate, egress_throughput) and add_cost. They carry
 no cover point, because each test fails when its figure is missed.
@@ -603,6 +780,19 @@ Checker                     Cover point                                   Hit wh
                                                                           is installed
 \                           ``fill_table_full``                           No fill entry is free
 \                           ``fill_error``                                A fill holds an error response
+\                           ``tag_failure_on_lookup``                     A lookup lane finds a tag entry of its set failing
+\                           ``data_failure_retried_from_fill``            A retried lookup that missed reaches the comparator
+                                                                          without error
+\                           ``data_failure_twice``                        A retried lookup hits failing data again
+\                           ``scrub_tag_failure``                         The scrub finds a tag entry failing
+\                           ``scrub_data_failure``                        The scrub finds a data word failing
+\                           ``scrub_meets_command_invalidation``          A scrub invalidation and a command invalidation of
+                                                                          one record are in the tag stage in consecutive cycles
+\                           ``lookup_visits_scrub_line``                  A lookup hits the line at the scrub pointer
+\                           ``retry_waits_for_fill``                      A parity invalidation is taken with no fill entry
+                                                                          free
+\                           ``repairs_queued``                            Three or more parity repairs wait in the queue
+\                           ``scrub_pass_done``                           A cache scrub pass completes
 ``dmsn_compare_checker``    ``match_in_carried_bytes``                    A match starts in the carried bytes
 \                           ``match_from_earlier_beat``                   A match starts in an earlier beat of the packet
 \                           ``nocase_match``                              A case-insensitive record matches
@@ -627,9 +817,9 @@ Checker                     Cover point                                   Hit wh
 \                           ``done_swap``                                 A SWAP completes
 \                           ``done_commit``                               A descriptor with commit completes
 \                           ``failed_opcode`` ..                          STATUS.ERROR takes code 1 (OPCODE), 2 (HEAD), 3
-                            ``failed_row``                                (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
-                                                                          7 (CLASS), 8 (REBUILD), 9 (FLAGS) or 10 (ROW), one
-                                                                          point each
+                            ``failed_parity``                             (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
+                                                                          7 (CLASS), 8 (REBUILD), 9 (FLAGS), 10 (ROW) or 11
+                                                                          (PARITY), one point each
 \                           ``restart_after_failure``                     ENGINE_RESTART is written while the engine is stopped
 \                           ``failed_row_in_use``                         STATUS.ERROR takes ROW for a new-row ADD on a row in use
 \                           ``failed_row_unlink_free``                    STATUS.ERROR takes ROW for a row unlink of a free row
@@ -639,8 +829,12 @@ Checker                     Cover point                                   Hit wh
 \                           ``done_rebuild_family_b``                     A REBUILD naming family B completes
 \                           ``done_add_rebuilding_class``                 An ADD to the class under rebuild completes
 \                           ``done_add_during_clear``                     An ADD completes while a background clear runs
+\                           ``failed_parity_add_new_row``                 An ADD with new row fails with PARITY
+\                           ``failed_parity_insert``                      An INSERT fails with PARITY
+\                           ``set_refused_after_passed``                  A set of an ADD passes and the next set is refused in
+                                                                          the following cycle
 ``dmsn_regs_cover``         ``cause_scan_error``                          ..           Each interrupt cause is raised, one point each
-                            ``cause_dram_error``
+                            ``cause_parity_hard``
 \                           ``irq_raised``                                ``irq`` is high
 \                           ``write_slverr``                              A write is answered with SLVERR
 \                           ``read_slverr``                               A read is answered with SLVERR
@@ -648,6 +842,12 @@ Checker                     Cover point                                   Hit wh
 \                           ``key_write_bank_a``                          A key write to bank A is accepted
 \                           ``key_write_bank_b``                          A key write to bank B is accepted
 \                           ``key_write_other_bank_in_use``               A key write is accepted while the other bank is in use
+\                           ``parity_log_overflow``                       A parity event arrives while PARITY_LOG is valid and
+                                                                          not cleared
+\                           ``parity_events_tie``                         Both units report a parity event in one cycle
+\                           ``parity_clear_meets_event``                  A parity event meets the clearing write of a valid
+                                                                          PARITY_LOG
+\                           ``scrub_turned_off``                          A CTRL write clears SCRUB_ENABLE
 ``dmsn_hash_checker``       ``family_b_probe``                            A valid beat has a class on family B
 \                           ``mixed_families``                            A valid beat uses both families
 \                           ``all_family_b``                              A valid beat has every class on family B
@@ -655,6 +855,18 @@ Checker                     Cover point                                   Hit wh
 \                           ``family_to_b``                               A filter's family changes to B
 \                           ``clear_completed``                           A clear other than the reset sweep completes
 \                           ``family_b_probe``                            A beat probes a family-B filter
+\                           ``probe_forced_hit``                          A probe reads a failing word whose probed bit is
+                                                                          clear
+\                           ``probe_failed_while_written``                A probe read fails in a segment written in that cycle
+\                           ``repair_from_shadow_a``                      A repair writes a segment from shadow A
+\                           ``repair_from_shadow_b``                      A repair writes a segment from shadow B
+\                           ``hard_both_shadows``                         A repair finds both shadows of a segment failing
+\                           ``hard_after_repair``                         A segment fails again in the visit after its repair
+\                           ``set_failed``                                A set is reported failed
+\                           ``repair_and_set_same_word``                  A set and a repair of one word are taken in
+                                                                          consecutive cycles
+\                           ``scrub_waits_for_clear``                     The scrub waits at its word for a background clear
+\                           ``scrub_pass_completed``                      A filter scrub pass completes
 ``dmsn_top_checker``        ``rebuild_under_traffic``                     A REBUILD runs with a beat in the front pipeline or a
                                                                           packet in progress
 \                           ``insert_under_traffic``                      An INSERT runs likewise
@@ -667,6 +879,16 @@ Checker                     Cover point                                   Hit wh
                                                                           pending
 \                           ``reset_during_rebuild``                      ``rst_n`` falls during a rebuild with a packet in
                                                                           progress
+\                           ``set_refused_under_traffic``                 A set is refused with a beat in the front pipeline or
+                                                                          a packet in progress
+\                           ``parity_events_in_one_cycle``                The filter and the cache report a parity event in one
+                                                                          cycle
+\                           ``filter_event_under_traffic``                The filter reports a parity event with a beat in the
+                                                                          front pipeline or a packet in progress
+\                           ``cache_event_during_fill``                   The cache reports a parity event while a fill is
+                                                                          outstanding
+\                           ``scrub_off_under_traffic``                   SCRUB_ENABLE is clear after the sweep with a beat in
+                                                                          the front pipeline or a packet in progress
 ``dmsn_reassembly_checker`` ``cover_reassembly_hold``                     A hold creates a hole entry
 \                           ``cover_reassembly_append``                   A hold appends to a holding entry
 \                           ``cover_reassembly_join``                     A segment joins a releasing entry
