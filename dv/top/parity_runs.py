@@ -9,7 +9,6 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import figures
-import rate_match
 from dmsn_backdoor import CACHE_DATA_BITS, CACHE_PARITY_BITS, Backdoor
 from dmsn_env import (COUNTER_BASE, COUNTERS, CTRL, CTRL_SCRUB, INT_ENABLE, INT_STATUS,
                       PARITY_LOG, SNAPSHOT, build_of, finish, start)
@@ -627,16 +626,6 @@ async def check_scrub_ran(env, what, names=("FILTER_SCRUBS", "CACHE_SCRUBS")):
     if not any(values.values()):
         raise AssertionError(f"{what}: no scrub pass completed")
     return values
-
-
-async def latency_sweep(dut, seeds=rate_match.SWEEP_SEEDS):
-    envs = record_starts(rate_match)
-    wall = time.time()
-    await rate_match.latency_sweep(dut, forms=("packets",), seeds=seeds)
-    values = await check_scrub_ran(envs[-1], "latency sweep")
-    print(f"LATENCY_SCRUB build={build_of(dut).name} seeds={seeds[0]}..{seeds[-1]} "
-          f"bound={figures.LATENCY_HIT} filter_passes={values['FILTER_SCRUBS']} "
-          f"cache_passes={values['CACHE_SCRUBS']} wall={time.time() - wall:.0f}s")
 
 
 async def adversarial(dut):

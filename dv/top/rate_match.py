@@ -5,7 +5,7 @@
 import random
 import time
 
-from dmsn_env import build_of, finish, start
+from dmsn_env import CTRL, CTRL_SCRUB, build_of, finish, start
 from dmsn_tables import Signature
 from figures import LATENCY_DRAM, LATENCY_HIT, LATENCY_PACKETS, latency_signatures, latency_traffic
 from reassembly_figures import figure, stream_traffic
@@ -201,6 +201,13 @@ async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS):
                                                              workload)
             failures += problems
 
+    # The scrubs are on from reset, so the sweep is also the figure with them on
+    scrubs = await env.counters(("FILTER_SCRUBS", "CACHE_SCRUBS"))
+    if not await env.read(CTRL) & CTRL_SCRUB:
+        failures.append("CTRL.SCRUB_ENABLE clear after the sweep")
+    if not scrubs["FILTER_SCRUBS"]:
+        failures.append("no filter scrub pass completed during the sweep")
+
     for form in forms:
         seed = max(results[form], key=lambda s: results[form][s][0])
         worst, packet = results[form][seed][:2]
@@ -209,7 +216,8 @@ async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS):
         print(f"RATE_MATCH_LATENCY build={build.name} form={form} seeds={len(seeds)} "
               f"max={worst} worst_seed={seed} worst_packet={packet} over={over} "
               f"over_in_condition={inside_over} outside_condition={beyond} "
-              f"bound={LATENCY_HIT} wall={time.time() - wall:.0f}s")
+              f"bound={LATENCY_HIT} filter_scrubs={scrubs['FILTER_SCRUBS']} "
+              f"cache_scrubs={scrubs['CACHE_SCRUBS']} wall={time.time() - wall:.0f}s")
         figure(f"rate_match_latency_{form}_{build.name}",
                f"{worst} cycles, worst of seeds {seeds[0]} to {seeds[-1]}")
     if failures:

@@ -205,6 +205,12 @@ top_rate_match_stream_large_DIR    := dv/top
 top_rate_match_stream_large_MODULE := test_rate_match_stream_large
 top_rate_match_stream_large_FILES  := dv/top/large.f
 
+TESTS += top_rate_match_stream
+top_rate_match_stream_TOP    := dmsn_top_small
+top_rate_match_stream_DIR    := dv/top
+top_rate_match_stream_MODULE := test_rate_match_stream
+top_rate_match_stream_FILES  := dv/top/small.f
+
 TESTS += top_parity
 top_parity_TOP    := dmsn_top_small
 top_parity_DIR    := dv/top

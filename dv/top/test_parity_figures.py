@@ -22,10 +22,6 @@ async def cache_scrub_passes(dut):
     await parity_runs.checked(parity_runs.cache_passes(dut))
 
 
-@cocotb.test()
-async def latency_hit_scrub(dut):
-    await parity_runs.checked(parity_runs.latency_sweep(dut))
-
 
 @cocotb.test()
 async def adversarial_scrub(dut):

@@ -22,17 +22,6 @@ async def cache_scrub_passes(dut):
     await parity_runs.checked(parity_runs.cache_passes(dut, cycles=8000, idle_passes=12))
 
 
-# The 20 seeds are run in two halves to keep each test near ten minutes
-@cocotb.test()
-async def latency_hit_scrub_first_seeds(dut):
-    await parity_runs.checked(parity_runs.latency_sweep(dut, seeds=tuple(range(1, 11))))
-
-
-@cocotb.test()
-async def latency_hit_scrub_last_seeds(dut):
-    await parity_runs.checked(parity_runs.latency_sweep(dut, seeds=tuple(range(11, 21))))
-
-
 @cocotb.test()
 async def adversarial_scrub(dut):
     await parity_runs.checked(parity_runs.adversarial(dut))

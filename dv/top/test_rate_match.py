@@ -9,7 +9,7 @@ import rate_match
 
 @cocotb.test()
 async def latency_sweep(dut):
-    await rate_match.latency_sweep(dut)
+    await rate_match.latency_sweep(dut, forms=("packets",))
 
 
 @cocotb.test()
