@@ -71,9 +71,16 @@ clean:
 # Each test may run for an hour before it is stopped and counted as failed.
 COVERAGE_TIMEOUT ?= 3600
 
+# The longest tests, longest first, are started ahead of the others
+COVERAGE_FIRST ?= top_parity_figures_large top_rate_match_large top_rate_match_stream_large \
+                  top_reassembly_figures top_reassembly_random_large top_rate_match \
+                  top_rate_match_stream top_attack_large top_parity_figures \
+                  top_reassembly_figures_reordered_large top_reassembly_random top_parity
+
 .PHONY: coverage
 coverage:
 	@BUILD_DIR=$(BUILD_DIR) python3 scripts/coverage.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  --first "$(COVERAGE_FIRST)" \
 	  $(if $(ONLY),--only "$(ONLY)") $(foreach t,$(TESTS),\
 	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1))
 

@@ -18,6 +18,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 import check_results
@@ -273,6 +274,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--only", default="", help="run only these test names")
+    parser.add_argument("--first", default="", help="tests to start ahead of the others")
     parser.add_argument("--known", help=f"known failing test cases (default {KNOWN})")
     args = parser.parse_args()
     known = check_results.known_failures(pathlib.Path(args.known).resolve() if args.known
@@ -299,7 +301,18 @@ def main():
         models.setdefault(test.model, []).append(test)
     order = sorted(models.values(), key=lambda group: -len(sources(ROOT / group[0].files)))
 
-    # Each model's tests start as soon as it is built
+    # Each model's tests are ready as soon as it is built. A free job takes the
+    # ready test named earliest in --first, so the longest tests start early
+    first = args.first.split()
+    ready, lock = [], threading.Lock()
+
+    def run_next():
+        with lock:
+            ready.sort(key=lambda test: first.index(test.name) if test.name in first
+                       else len(first))
+            test = ready.pop(0)
+        return run_test(test, args.timeout, known)
+
     jobserver = os.pipe()
     os.write(jobserver[1], b"+" * max(args.jobs - 1, 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -311,7 +324,9 @@ def main():
                 if error:
                     test.result, test.detail, test.failed = "not built", error, 1
                 else:
-                    running.append(pool.submit(run_test, test, args.timeout, known))
+                    with lock:
+                        ready.append(test)
+                    running.append(pool.submit(run_next))
         for future in running:
             future.result()
 
