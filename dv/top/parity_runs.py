@@ -478,6 +478,10 @@ async def line_rate(dut, cycles=figures.LINE_RATE_CYCLES, pass_limit=0):
     if figure < figures.LINE_RATE_TARGET:
         raise AssertionError(f"line rate {100 * figure:.2f}% below "
                              f"{100 * figures.LINE_RATE_TARGET}% with the scrub on")
+    for name, steps in (("filter", filter_steps), ("cache", cache_steps)):
+        if len(steps) < 2:
+            raise AssertionError(f"no whole {name} scrub pass within {window} cycles of "
+                                 f"line rate")
     check_pass_bound(filter_steps, samples, bound, "line rate")
     return filter_steps
 

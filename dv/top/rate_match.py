@@ -187,6 +187,7 @@ async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS):
     env = await start(dut, input_pause=0.0, output_pause=0.0, latency=LATENCY_DRAM,
                       watchdog_cycles=len(seeds) * len(forms) * 40 * LATENCY_PACKETS)
     env.saturate = True
+    scrubs_before = await env.counters(("FILTER_SCRUBS", "CACHE_SCRUBS"))
     results = {form: {} for form in forms}
     failures = []
     loaded = []
@@ -203,10 +204,12 @@ async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS):
 
     # The scrubs are on from reset, so the sweep is also the figure with them on
     scrubs = await env.counters(("FILTER_SCRUBS", "CACHE_SCRUBS"))
+    scrubs = {name: scrubs[name] - scrubs_before[name] for name in scrubs}
     if not await env.read(CTRL) & CTRL_SCRUB:
         failures.append("CTRL.SCRUB_ENABLE clear after the sweep")
-    if not scrubs["FILTER_SCRUBS"]:
-        failures.append("no filter scrub pass completed during the sweep")
+    for name, count in scrubs.items():
+        if not count:
+            failures.append(f"{name} did not count during the sweep")
 
     for form in forms:
         seed = max(results[form], key=lambda s: results[form][s][0])

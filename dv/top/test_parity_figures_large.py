@@ -9,7 +9,7 @@ import parity_runs
 
 @cocotb.test()
 async def line_rate_scrub(dut):
-    await parity_runs.checked(parity_runs.line_rate(dut))
+    await parity_runs.checked(parity_runs.line_rate(dut, pass_limit=40000))
 
 
 @cocotb.test()

@@ -11,12 +11,11 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, os.path.join(os.environ.get("DMSN_ROOT", "."), "dv", "unit", "hash"))
 
-from dmsn_filter_model import HASHES, build_of  # noqa: E402
+from dmsn_filter_model import HASHES, WORD_BITS, build_of  # noqa: E402
 from dmsn_tb import reset, rng, simulator_errors, start_clock, watchdog  # noqa: E402
 
 FILTER_SET = 0
 FILTER_CLEAR = 1
-WORD_BITS = 32
 PARITY_BIT = 1 << WORD_BITS
 LATENCY = 4
 INIT_LIMIT = 400

@@ -11,11 +11,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.environ.get("DMSN_ROOT", "."), "dv", "unit", "hash"))
 
-from dmsn_filter_model import HASHES, build_of  # noqa: E402
+from dmsn_filter_model import HASHES, WORD_BITS, build_of  # noqa: E402
 from dmsn_tb import reset, rng, simulator_errors, start_clock, watchdog  # noqa: E402
 
-# Filter words: 32 data bits and even parity in bit 32
-WORD_BITS = 32
+# Filter words: data bits and even parity above them
 PARITY_BIT = 1 << WORD_BITS
 
 FILTER_SET = 0

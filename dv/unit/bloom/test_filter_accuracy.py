@@ -12,8 +12,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.environ.get("DMSN_ROOT", "."), "dv", "unit", "hash"))
 
-from dmsn_filter_model import (DISTANCES, HASHES, IDENTITY, KEY_WORDS, build_of,  # noqa: E402
-                               fold, key_matrices, pack_keys)
+from dmsn_filter_model import (DISTANCES, HASHES, IDENTITY, KEY_WORDS, WORD_BITS,  # noqa: E402
+                               build_of, fold, key_matrices, pack_keys)
 from dmsn_tb import reset, rng, start_clock, watchdog  # noqa: E402
 
 KEYS = 2048
@@ -23,8 +23,7 @@ FILTER_SET = 0
 FILTER_FAMILY = 2
 KEY_ENTRY_BITS = 28
 
-# Filter words: 32 data bits and even parity in bit 32
-WORD_BITS = 32
+# Filter words: data bits and even parity above them
 PARITY_BIT = 1 << WORD_BITS
 
 

@@ -9,7 +9,7 @@ import pathlib
 ROOT = pathlib.Path(os.environ.get("DMSN_ROOT", pathlib.Path(__file__).resolve().parents[3]))
 
 HASHES = 8
-WORD_BITS = 64
+WORD_BITS = 32
 
 # Build figures from the interface specification, keyed by bytes per beat
 BUILDS = {
