@@ -218,14 +218,14 @@ ID     Failing case                                 Severity Fix                
 ====== ============================================ ======== ============================================== ============================
 DR-33  Packet P with 16 queued candidates leaves    serious  The allowance is a term of the latency bound,  top_rate_match and
        at 48 cycles. One-beat Q, accepted the next           so pipeline, candidate queue and allowance     top_rate_match_large
-       cycle because P's charge is within an                 stay within 48 cycles. A charge is repaid      (queue_then_one_beat),
+       cycle because P's charge is within an                 stay within 48 cycles. A charge is repaid      (burst_then_short),
        allowance equal to the queue's slack, leaves          only by a cycle without an accepted beat, and  latency sweeps at 20 seeds
        at 49, and a charge cleared when the report           is lowered early only for a packet with no
        leaves lets the output fall one beat further          candidate
        behind per packet
 DR-36  One-beat packets A and B each have 16        serious  The specification states the condition on      top_rate_match and
        candidates. B's candidates queue behind A's,          the candidates of every packet not yet         top_rate_match_large
-       and B's report leaves about 63 cycles after           collected when a packet's last beat is         (condition_limit)
+       and B's report leaves about 63 cycles after           collected when a packet's last beat is         (short_reports)
        it enters, though each packet alone is                accepted, together with the packet's own
        within 16 candidates                                  report
 DR-39  A lowering or settlement of a charge that    serious  Charges are kept per packet in tag order and   rate match checker
@@ -234,10 +234,10 @@ DR-39  A lowering or settlement of a charge that    serious  Charges are kept pe
        one-beat packet behind a packet with five             packet's charge                                latency_hit (seed of the
        matches left at 49 cycles (small build)                                                              former miss)
 DR-34  Read copy 5 loses a key bit of signature S.  serious  A failing word reads as set in every cycle.    top_parity
-       A repair writes the word in cycle t while a           Only its count and log entry are left out when set_bit_in_every_beat (a
+       A repair writes the word in cycle t while a           Only its count and log entry are left out when repair_under_every_beat (a
        beat holding S probes copy 5 and reads the            its segment is written in the cycle of the     repair while the signature
-       old word. A rule that never reported a read           read                                           repeats in every beat)
-       meeting a write turned the forced hit off,
+       old word. A rule that never reported a read           read                                           repeats in every beat) and
+       meeting a write turned the forced hit off,                                                           set_bit_in_every_beat
        so S was missed. A set did the same
 DR-35  A shadow word fails. The only other source   serious  Two shadows per segment, written together and  top_parity
        was a read copy, read in an idle read cycle           each with its own parity. A set or a repair    shadow_flip_add_cost and
@@ -248,12 +248,12 @@ DR-37  Under the adversarial workload both data RAM serious  The cache scrub nev
        read ports serve lookups in every cycle. A            and a lookup's own check counts as the visit   top_figures_large
        scrub that took a lookup cycle after                  of its line. SCRUB_WAIT is dropped             adversarial (scrub on after
        SCRUB_WAIT cycles without an idle one                                                                reset), top_parity_figures
-       lowered the retire rate below one candidate                                                          adversarial with the scrub
-       a cycle                                                                                              on
-DR-38  The filter scrub pass bound counted two      minor    The specification derives the bound from the   top_parity_figures_large
-       withheld cycles after every largest packet.           rate match, the allowance and the largest      (filter scrub pass time at
-       The allowance lets a packet's charge stay             packet. At most 288 beats (1,152 in the small  full load with the largest
-       unpaid, so only the spacing after a last              build) pass between two idle read cycles, and  packets)
+       lowered the retire rate below one candidate                                                          adversarial_scrub
+       a cycle
+DR-38  The filter scrub pass bound counted two      minor    The specification derives the bound from the   top_parity_figures and
+       withheld cycles after every largest packet.           rate match, the allowance and the largest      top_parity_figures_large
+       The allowance lets a packet's charge stay             packet. At most 288 beats (1,152 in the small  (filter_scrub_full_load)
+       unpaid, so only the spacing after a last              build) pass between two idle read cycles, and
        beat is certain, one cycle in the large               a pass takes at most 37,376 cycles (147,968)
        build
 ====== ============================================ ======== ============================================== ============================

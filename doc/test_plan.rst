@@ -76,10 +76,10 @@ in the large build, a diverted segment's    top_reassembly_limits
 charge dropped
 Spacing after a last beat, two cycles while ingress (report_charges), top_reassembly     --
 reassembly is active
-All-hit latency of the latency workload at  top_rate_match, top_rate_match_large         --
-20 seeds, a candidate burst and a one-beat  (latency_sweep, burst_then_short,
-packet, the largest reports the condition   short_reports)
-allows
+All-hit latency of the latency workload at  top_rate_match, top_rate_match_stream,       --
+20 seeds, a candidate burst and a one-beat  top_rate_match_large,
+packet, the largest reports the condition   top_rate_match_stream_large (latency_sweep,
+allows                                      burst_then_short, short_reports)
 =========================================== ============================================ ===========================================
 
 Flow Context
@@ -527,7 +527,6 @@ Ports idle in reset                         regs (first_cycle_after_reset), ingr
                                             release, hash (idle_after_reset)
 Reset under traffic, with packets in        top_reset (reset_mid_traffic), release       ``reset_under_traffic``
 flight                                      (reset_mid_traffic), top_random_large
-                                            (random_resets), top_random
                                             (random_resets)
 Reset with the ring part done discards the  top_updates (reset_mid_ring)                 --
 descriptors left and returns the ring
@@ -629,10 +628,13 @@ invalidated and the lookup answered from a  top_parity_cache (data_flip_refetch)
 new fill, on either lane
 Retries waiting for a free fill entry       cache_parity (data_parity_full_fill_table)   ``retry_waits_for_fill``,
                                                                                          ``repairs_queued``
-Retried lookup failing again goes to the    cache_parity (data_parity_twice),            ``data_failure_twice``
-comparator with an error, so its candidate  top_parity_cache (stuck_data_bit)
+Retried lookup failing again goes to the    cache_parity (data_parity_twice, the         ``data_failure_twice``
+comparator with an error, so its candidate  second failure made by a backdoor tag write)
 ends with the scan-error flag and
 PARITY_HARD is raised
+A stuck data bit fails every hit of its     top_parity_cache (stuck_data_bit)            --
+line, and each is answered from a new fill
+with a correct report and no scan error
 Cache scrub finding a failing tag entry,    cache_parity (scrub_tag_failure,             ``scrub_tag_failure``,
 valid or not, and a failing data word in    scrub_data_failure), top_parity_cache        ``scrub_data_failure``
 either copy, counted once for the line      (scrub_finds_idle_line)
@@ -699,13 +701,14 @@ Filter and cache events in one cycle, the   regs (parity_log_fields,            
 cache event logged and OVERFLOW set         parity_log_clear_timing, parity_log_random)
 Latency of a packet whose record read fails top_parity_cache (data_flip_refetch),        --
 data parity while its other reads hit,      cache_parity (data_parity_retry_latency)
-checked against 48 cycles plus one DRAM
-latency, and the retry four cycles behind a
-plain miss
-Line rate and all-hit latency at 20 seeds   top_parity_figures, top_parity_figures_large --
-with both scrubs on                         (line_rate_scrub, latency_hit_scrub,
-                                            latency_hit_scrub_first_seeds,
-                                            latency_hit_scrub_last_seeds)
+checked against 48 cycles plus two DRAM
+latencies, and the retry four cycles behind
+a plain miss
+Line rate with both scrubs on, each scrub   top_parity_figures, top_parity_figures_large --
+completing a whole pass in the run          (line_rate_scrub)
+All-hit latency at 20 seeds with both       top_rate_match, top_rate_match_stream,       --
+scrubs on from reset, each counting passes  top_rate_match_large,
+during the sweep                            top_rate_match_stream_large (latency_sweep)
 Retire rate of the adversarial workload     top_figures (adversarial),                   --
 with the cache scrub on, which takes no     top_parity_figures, top_parity_figures_large
 lookup cycle (DR-37)                        (adversarial_scrub)
