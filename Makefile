@@ -11,8 +11,15 @@ include tools/layout.mk
 include dv/tests.mk
 include dv/gate/gate.mk
 
-.PHONY: all lint test elab model synth pnr clean hash-tables
+.PHONY: all ci lint test elab model synth pnr clean hash-tables
 all: lint test elab
+
+# Continuous integration: lint and elab of the three builds side by side, then
+# mutants beside formal, then coverage, which is also the test run
+ci:
+	$(MAKE) -j6 lint elab
+	$(MAKE) -j2 -O mutants formal JOBS=4
+	$(MAKE) coverage
 
 # ----------------------------------------------------------------------------
 # Generated constant tables
