@@ -13,7 +13,7 @@ from dmsn_env import (ARRAY_FILTER, ARRAY_SHADOW, CAUSE_DESCRIPTOR_FAILED,
                       CAUSE_PARITY_CORRECTED, CAUSE_PARITY_HARD, CTRL, CTRL_ENGINE,
                       CTRL_RESTART, CTRL_SCAN, CTRL_SCRUB, COUNTERS, CUR_GEN_LO, ENGINE_STOPPED,
                       INT_STATUS, KIND_BY_SCRUB, KIND_HARD, KIND_ON_SET, KIND_ON_USE,
-                      LOG_OVERFLOW, LOG_VALID, PARITY_LOG, RING_CONSUMER, Env,
+                      LOG_OVERFLOW, LOG_VALID, PARITY_LOG, RING_CONSUMER, STATUS, Env,
                       describe_parity_log, filter_location, finish, parity_log_value,
                       parse_parity_log, start, watchdog)
 from dmsn_model import ERR_PARITY, ERROR_NAMES, descriptor_error
@@ -32,6 +32,9 @@ ADD_COST_LIMIT = 32
 COUNT_STEP_BITS = 7
 COUNT_DESCRIPTORS_DONE = COUNTERS.index("DESCRIPTORS_DONE")
 PASS_LIMIT = 40000
+
+# After the filter and cache sweeps, before the tracker's
+LATE_IN_SWEEP = 400
 
 
 # ============================================================================
@@ -1165,13 +1168,21 @@ async def log_first_cycle_after_reset(dut):
 async def scrub_disabled_in_sweep(dut):
     env = Env(dut, seed=cocotb.RANDOM_SEED)
     cocotb.start_soon(watchdog(dut, 100000))
-    await env.reset(wait_init=False)
-    await env.set_ctrl(scrub=False)
-    await env.wait_init()
-    await ClockCycles(dut.clk, 8 * env.build.cache_records)
-    counts = await env.counters(("FILTER_SCRUBS", "CACHE_SCRUBS"))
-    if any(counts.values()):
-        raise AssertionError(f"scrub passes {counts} with SCRUB_ENABLE cleared in the sweep")
+
+    # Cleared at once, and late in the sweep after the filter and cache have
+    # ended their own sweeps
+    for delay in (0, LATE_IN_SWEEP):
+        await env.reset(wait_init=False)
+        await ClockCycles(dut.clk, delay)
+        if await env.read(STATUS) & 1:
+            raise AssertionError(f"INIT_DONE already set {delay} cycles after reset")
+        await env.set_ctrl(scrub=False)
+        await env.wait_init()
+        await ClockCycles(dut.clk, 8 * env.build.cache_records)
+        counts = await env.counters(("FILTER_SCRUBS", "CACHE_SCRUBS"))
+        if any(counts.values()):
+            raise AssertionError(f"scrub passes {counts} with SCRUB_ENABLE cleared "
+                                 f"{delay} cycles into the sweep")
 
 
 @cocotb.test()

@@ -30,6 +30,7 @@ module dmsn_regs_checker
     input causes_t                                 int_status_q,
     input causes_t                                 int_enable_q,
     input logic                                    irq,
+    input logic                                    init_done,
     input key_banks_t                              regs_key,
     input logic                                    regs_command_key_flush,
     input bank_flags_t                             command_regs_key_claim,
@@ -324,15 +325,19 @@ module dmsn_regs_checker
   };
 
   scrub_reset_value :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> regs_config.scrub_enable
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !regs_config.scrub_enable
                                                         && !parity_log_q.valid
                                                         && !parity_overflow_q);
 
   scrub_follows_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_write |=> regs_config.scrub_enable == $past(
-      write_data_q[CTRL_SCRUB_ENABLE]
+    ctrl_write ##1 init_done |=> regs_config.scrub_enable == $past(
+      write_data_q[CTRL_SCRUB_ENABLE], 2
   ));
+
+  scrub_waits_for_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init_done |=> !regs_config.scrub_enable);
 
   log_takes_latest_event :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -402,6 +407,7 @@ bind dmsn_regs dmsn_regs_checker u_regs_checker (
     .int_status_q          (int_status_q),
     .int_enable_q          (int_enable_q),
     .irq                   (irq),
+    .init_done             (init_done),
     .regs_key              (regs_key),
     .regs_command_key_flush(regs_command_key_flush),
     .command_regs_key_claim(command_regs_key_claim),

@@ -206,6 +206,7 @@ module dmsn_regs
   // ==========================================================================
 
   word_t                          ctrl_q;
+  logic                           scrub_enable_q;
   logic                           restart_q;
   logic                           snapshot_q;
   causes_t                        int_status_q;
@@ -330,8 +331,18 @@ module dmsn_regs
           reassembly_enable: ctrl_q[CTRL_REASSEMBLY],
           hold_window: {1'b0, hold_window_q},
           hold_limit: hold_limit_q,
-          scrub_enable: ctrl_q[CTRL_SCRUB_ENABLE]
+          scrub_enable: scrub_enable_q
       };
+
+  // The units end their own sweeps before INIT_DONE, and a CTRL write made
+  // during the sweep takes effect when it ends, so the scrubs wait for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_enable_q <= 1'b0;
+    end else begin
+      scrub_enable_q <= ctrl_q[CTRL_SCRUB_ENABLE] && init_done;
+    end
+  end
 
   assign regs_command_restart = restart_q;
 

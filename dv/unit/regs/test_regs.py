@@ -289,7 +289,7 @@ async def reset_values(dut):
     assert int(dut.chain_limit.value) == 4
     assert int(dut.drain_gen.value) == (1 << 64) - 1
     assert int(dut.reassembly_enable.value) == 0
-    assert int(dut.scrub_enable.value) == 1
+    assert int(dut.scrub_enable.value) == 0, "scrub enabled before INIT_DONE"
     assert int(dut.hold_window.value) == 0x0000FFFF
     assert int(dut.hold_limit.value) == 4096
     assert int(dut.irq.value) == 0
@@ -332,8 +332,11 @@ async def read_write_and_strobes(dut):
     assert int(dut.chain_limit.value) == expected[CHAIN_LIMIT]
     assert int(dut.drain_gen.value) == expected[DRAIN_GEN_HI] << 32 | expected[DRAIN_GEN_LO]
     assert int(dut.reassembly_enable.value) == ctrl >> 4 & 1
-    assert int(dut.scrub_enable.value) == ctrl >> 5 & 1
+    assert int(dut.scrub_enable.value) == 0, "scrub enabled before INIT_DONE"
     assert int(dut.hold_window.value) == expected[HOLD_WINDOW]
+    dut.init_done.value = 1
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.scrub_enable.value) == ctrl >> 5 & 1
     assert int(dut.hold_limit.value) == expected[HOLD_LIMIT]
 
     # Read-only registers ignore writes, SNAPSHOT reads 0
@@ -517,6 +520,27 @@ async def reassembly_status(dut):
     task.cancel()
 
 
+async def count_round(dut, bench, random, counters, totals, most, round_number):
+    """Random steps on some counters, then every counter checked through SNAPSHOT."""
+    for _ in range(random.randrange(50, most)):
+        await FallingEdge(dut.clk)
+        value = 0
+        for n in counters:
+            step = random.choice((0, 0, 1, 1, 2, 127))
+            value |= step << (n * STEP_BITS)
+            totals[n] += step
+        dut.counts.value = value
+    await FallingEdge(dut.clk)
+    dut.counts.value = 0
+    await ClockCycles(dut.clk, 4)
+    await bench.write_ok(SNAPSHOT, 1)
+    for n in range(COUNTERS):
+        low = await bench.read_ok(COUNTER_BASE + 8 * n)
+        high = await bench.read_ok(COUNTER_BASE + 8 * n + 4)
+        assert high << 32 | low == totals[n], \
+            f"round {round_number}: counter {n} reads {high << 32 | low}, counted {totals[n]}"
+
+
 @cocotb.test()
 async def reassembly_counters(dut):
     """HELD, RELEASED, FLUSHED and REFUSED counters through SNAPSHOT."""
@@ -525,23 +549,7 @@ async def reassembly_counters(dut):
     bench = await start(dut)
     totals = [0] * COUNTERS
     for round_number in range(3):
-        for _ in range(random.randrange(50, 300)):
-            await FallingEdge(dut.clk)
-            value = 0
-            for n in REASSEMBLY_COUNTERS:
-                step = random.choice((0, 0, 1, 1, 2, 127))
-                value |= step << (n * STEP_BITS)
-                totals[n] += step
-            dut.counts.value = value
-        await FallingEdge(dut.clk)
-        dut.counts.value = 0
-        await ClockCycles(dut.clk, 4)
-        await bench.write_ok(SNAPSHOT, 1)
-        for n in range(COUNTERS):
-            low = await bench.read_ok(COUNTER_BASE + 8 * n)
-            high = await bench.read_ok(COUNTER_BASE + 8 * n + 4)
-            assert high << 32 | low == totals[n], \
-                f"round {round_number}: counter {n} reads {high << 32 | low}, counted {totals[n]}"
+        await count_round(dut, bench, random, REASSEMBLY_COUNTERS, totals, 300, round_number)
 
 
 @cocotb.test()
@@ -1431,30 +1439,20 @@ async def parity_counters_and_scrub(dut):
     bench = await start(dut)
     totals = [0] * COUNTERS
     for round_number in range(2):
-        for _ in range(random.randrange(50, 200)):
-            await FallingEdge(dut.clk)
-            value = 0
-            for n in PARITY_COUNTERS:
-                step = random.choice((0, 0, 1, 1, 2, 127))
-                value |= step << (n * STEP_BITS)
-                totals[n] += step
-            dut.counts.value = value
-        await FallingEdge(dut.clk)
-        dut.counts.value = 0
-        await ClockCycles(dut.clk, 4)
-        await bench.write_ok(SNAPSHOT, 1)
-        for n in range(COUNTERS):
-            low = await bench.read_ok(COUNTER_BASE + 8 * n)
-            high = await bench.read_ok(COUNTER_BASE + 8 * n + 4)
-            assert high << 32 | low == totals[n], \
-                f"round {round_number}: counter {n} reads {high << 32 | low}, counted {totals[n]}"
+        await count_round(dut, bench, random, PARITY_COUNTERS, totals, 200, round_number)
 
-    # SCRUB_ENABLE is set after reset and follows bit 5 of CTRL
+    # SCRUB_ENABLE is set after reset, and the scrubs follow bit 5 of CTRL
+    # from the cycle after INIT_DONE
+    assert int(dut.scrub_enable.value) == 0
+    dut.init_done.value = 1
+    await ClockCycles(dut.clk, 2)
     assert int(dut.scrub_enable.value) == 1
     await bench.write_ok(CTRL, 0x1)
+    await ClockCycles(dut.clk, 1)
     assert int(dut.scrub_enable.value) == 0
     assert await bench.read_ok(CTRL) == 0x1
     await bench.write_ok(CTRL, CTRL_SCRUB_ENABLE, 1)
+    await ClockCycles(dut.clk, 1)
     assert int(dut.scrub_enable.value) == 1
     assert int(dut.scan_enable.value) == 0
     assert await bench.read_ok(CTRL) == CTRL_SCRUB_ENABLE
