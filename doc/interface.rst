@@ -551,8 +551,9 @@ Every bit of a word that fails its parity check reads as set (section Parity
 and Scrub).
 
 Each filter has a family bit (0 for A, 1 for B) and a holds-bits flag. The
-flag is set by the first bit that the engine sets in the filter and cleared
-when a clear of the filter completes. After reset every filter is family A
+flag is set by the first set that the engine issues to the filter, also one
+that fails with PARITY and writes nothing, and cleared when a clear of the
+filter completes. After reset every filter is family A
 and holds no bits. Only REBUILD changes a family, and only the spare's while
 it holds no bits, so the bits of a filter are always set with the family that
 probes them.
@@ -1182,8 +1183,10 @@ it.
 Filter scrub
 ------------
 
-The filter scrub runs from the end of the initialization sweep while
-CTRL.SCRUB_ENABLE is set, as it is after reset. One pointer names the word
+The filter scrub runs while CTRL.SCRUB_ENABLE is set, as it is after reset,
+from the second cycle after STATUS.INIT_DONE is set. Both scrubs take the
+enable through one register stage, so a write of CTRL stops or starts them
+two cycles after it is made. One pointer names the word
 address that the scrub reads in every filter and segment.
 
 An idle read cycle is a cycle in which no probe reads the filters, because
@@ -1280,10 +1283,12 @@ raises SCAN_ERROR, the record contributes no match, and nothing waits.
 The cache scrub keeps a pointer over every line (set and way). Lines whose
 valid bit is clear are skipped, one a cycle. In a cycle in which the cache's
 tag stage carries no lookup, replay or invalidation, while SCRUB_ENABLE is
-set and the initialization sweep is done, the valid line at the pointer has
-its tag entry and both data copies read and checked, and the pointer moves
-on. A lookup that hits the line at the pointer counts as its visit and also
-moves the pointer on. A failing tag entry invalidates its way, and a failing
+set and STATUS.INIT_DONE is set, the valid line at the pointer has its tag
+entry and both data copies read and checked, and the pointer moves on. The
+scrub reads nothing while a repair of a failed line waits in the retry
+queue, and after a lookup's visit moves the pointer into another set it
+takes one cycle to load that set's tag entries. A lookup that hits the line
+at the pointer counts as its visit and also moves the pointer on. A failing tag entry invalidates its way, and a failing
 data word invalidates the line through the invalidation path. The scrub
 never takes a cycle from a lookup and never reads a line in the cycle in
 which it is written. A pass ends when the pointer wraps from the last line
@@ -1318,7 +1323,12 @@ also fails its descriptor, which counts in DESCRIPTORS_FAILED and raises
 DESCRIPTOR_FAILED. It counts once in FILTER_HARD and logs its lowest failing
 segment. CACHE_TAG_PARITY steps once for each lane whose lookup
 finds at least one failing entry, and once for each failing entry the scrub
-finds. The lowest word of a scrub failure is taken over both data copies.
+finds. A replay or command invalidation that finds a failing tag entry in
+its set counts and logs it as a lookup does (ON_USE). The lowest word of a
+scrub failure is taken over both data copies. A scrub visit that reads a
+copy failing in the cycle in which a set rewrites the word repairs the
+segment again, so the word is counted in FILTER_REPAIRS and logged although
+the set had already corrected it.
 
 PARITY_LOG holds the latest event. An event sets VALID, and an event that
 arrives while VALID is set also sets OVERFLOW. Writing 1 to bit 31 clears
@@ -1503,7 +1513,8 @@ a visit by the cycle in which it takes the shadows.
 
 With no lookups, the cache scrub visits one line a cycle, so a pass takes
 one cycle per line (1,024 in the large build and 256 in the small build)
-plus the cycles of the invalidations it starts. The scrub never takes a
+plus the cycles of the invalidations it starts and of the retries they
+queue. The scrub never takes a
 lookup cycle, so under sustained lookups on both lanes a pass has no bound.
 The lines in use are then checked by the lookups that read them, and a line
 that no lookup reads cannot affect a result until one does.
