@@ -12,7 +12,7 @@ from dmsn_backdoor import CACHE_DATA_BITS, Backdoor
 from dmsn_env import (ARRAY_FILTER, ARRAY_SHADOW, CAUSE_DESCRIPTOR_FAILED,
                       CAUSE_PARITY_CORRECTED, CAUSE_PARITY_HARD, CTRL, CTRL_ENGINE,
                       CTRL_RESTART, CTRL_SCAN, CTRL_SCRUB, COUNTERS, CUR_GEN_LO, ENGINE_STOPPED,
-                      INT_STATUS, KIND_BY_SCRUB, KIND_HARD, KIND_ON_SET, KIND_ON_USE,
+                      INT_ENABLE, INT_STATUS, KIND_BY_SCRUB, KIND_HARD, KIND_ON_SET, KIND_ON_USE,
                       LOG_OVERFLOW, LOG_VALID, PARITY_LOG, RING_CONSUMER, STATUS, Env,
                       describe_parity_log, filter_location, finish, parity_log_value,
                       parse_parity_log, start, watchdog)
@@ -32,6 +32,9 @@ ADD_COST_LIMIT = 32
 COUNT_STEP_BITS = 7
 COUNT_DESCRIPTORS_DONE = COUNTERS.index("DESCRIPTORS_DONE")
 PASS_LIMIT = 40000
+REPAIR_LEAD = 400
+RESET_OFFSETS = 12
+RESET_BEFORE_WRITE = 4
 
 # After the filter and cache sweeps, before the tracker's
 LATE_IN_SWEEP = 400
@@ -1079,6 +1082,162 @@ async def reset_during_repair(dut):
         for name in ("FILTER_REPAIRS", "FILTER_HARD"):
             parity.count(what, counts, name, 0, 0)
         env.check()
+    await finish(env)
+
+
+class RepairRun:
+    """Runs from a reset to a filter repair under traffic, or to a reset placed before it.
+
+    Every run starts with a reset and reseeds every random stream, so the
+    traffic, the DRAM answers and the scrub repeat cycle for cycle, and the
+    repair lands at the same cycle after the flip in every run.
+    """
+
+    def __init__(self, env, parity, chosen, ram, seed):
+        self.env = env
+        self.parity = parity
+        self.signature, self.segment, self.physical, self.word, self.bit = chosen
+        self.ram = ram
+        self.seed = seed
+        self.running = False
+        self.random = random.Random(seed)
+        self.want = env.table.filter_words(self.physical, self.segment)[self.word]
+        self.first = 0
+
+    def reseed(self):
+        env = self.env
+        env.random.seed(self.seed)
+        env.traffic.random.seed(self.seed + 1)
+        env.traffic.next_seq.clear()
+        env.dram.random.seed(self.seed + 2)
+        self.random.seed(self.seed + 3)
+
+    async def feed(self):
+        env, rng = self.env, self.random
+        while self.running:
+            while len(env.queue) < 3:
+                payload = (text(rng, rng.randint(0, 20), FILLER) + self.signature.data
+                           + text(rng, rng.randint(1, 20), FILLER))
+                env.send(env.traffic.beats(payload))
+            await ClockCycles(env.dut.clk, 8)
+
+    def stop(self):
+        self.running = False
+        self.env.queue.clear()
+
+    async def reset(self, what):
+        """Reset, check the sweep, reload, and run traffic up to the flip."""
+        env, parity, backdoor = self.env, self.parity, self.parity.backdoor
+        self.stop()
+        await env.reset()
+        await parity.expect_clean(f"{what}, after the sweep")
+
+        # The sweep writes zero data with zero parity
+        for segment in range(8):
+            for ram in backdoor.ram_names():
+                seen = backdoor.filter_word(self.physical, segment, self.word, ram)
+                if seen:
+                    env.fail(f"{what}: filter {self.physical} segment {segment} word "
+                             f"{self.word} RAM {ram} holds 0x{seen:09x} after the sweep")
+
+        await env.configure(env.model.chain_limit, env.first_match)
+        await env.reload()
+        await env.write(INT_ENABLE, PARITY_CAUSES)
+        self.reseed()
+        self.running = True
+        cocotb.start_soon(self.feed())
+        await ClockCycles(env.dut.clk, REPAIR_LEAD)
+
+        # Traffic since the reset found the signature and met no parity event
+        env.check()
+        await expect_found(env, self.signature, range(env.packets_sent))
+        if not any(slot.report["count"] for slot in env.done):
+            env.fail(f"{what}: no report with a match ahead of the flip")
+        await parity.expect_clean(f"{what}, ahead of the flip")
+        parity.expect_word(f"{what}, ahead of the flip", self.physical, self.segment, self.word)
+        self.first = env.packets_sent
+
+    async def flip(self):
+        await self.parity.flip((self.physical, self.segment, self.word, self.bit, self.ram))
+        return self.env.cycle
+
+    async def to_repair(self, what):
+        """Flip, wait for irq, and return the cycles from the flip to the write and to irq.
+
+        No register is read until irq rises, so that the run keeps the timing of
+        the runs that are reset instead.
+        """
+        env, dut = self.env, self.env.dut
+        flip_cycle = await self.flip()
+        written = []
+        watcher = cocotb.start_soon(watch_word(env, self.physical, self.segment, self.word,
+                                               self.ram, self.want, written))
+        while not int(dut.irq.value):
+            if env.cycle - flip_cycle > PASS_LIMIT:
+                raise AssertionError(f"{what}: irq still low {PASS_LIMIT} cycles after the "
+                                     f"flip")
+            await RisingEdge(dut.clk)
+        raised = env.cycle - flip_cycle
+        watcher.cancel()
+        if not written:
+            env.fail(f"{what}: irq raised with RAM {self.ram} still unrepaired")
+        return (written[0] - flip_cycle if written else None), raised
+
+    async def check_repair(self, what):
+        env, parity = self.env, self.parity
+        self.stop()
+        await env.drain()
+        env.check()
+        await expect_found(env, self.signature, range(self.first, env.packets_sent))
+        parity.expect_word(what, self.physical, self.segment, self.word)
+        counts = await parity.counts()
+        parity.count(what, counts, "FILTER_REPAIRS", 1, 1)
+        parity.count(what, counts, "FILTER_HARD", 0, 0)
+        location = filter_location(self.physical, self.segment, self.word)
+        await parity.expect_log(what, ARRAY_FILTER, KIND_BY_SCRUB, location)
+        await parity.expect_causes(what, CAUSE_PARITY_CORRECTED)
+
+
+@cocotb.test()
+async def reset_at_repair_under_traffic(dut):
+    env, parity, rng, target = await setup(dut, 20, watchdog_cycles=2000000)
+    chosen = low_word(env, [target] + list(env.table.signatures.values()), 16)
+    if chosen is None:
+        raise AssertionError("no signature with a key word in the first 16 words")
+    run = RepairRun(env, parity, chosen, parity.copy_ram(rng), cocotb.RANDOM_SEED + 21)
+    dut._log.info(f"signature {run.signature.sig_id}: filter {run.physical} segment "
+                  f"{run.segment} word {run.word} bit {run.bit} in RAM {run.ram}")
+
+    # A run to the repair fixes the reset cycles
+    await run.reset("timing run")
+    written, raised = await run.to_repair("timing run")
+    await run.check_repair("timing run")
+    dut._log.info(f"word written {written} and irq raised {raised} cycles after the flip")
+    earliest = raised if written is None else min(raised, written - RESET_BEFORE_WRITE)
+    offsets = range(min(raised - earliest + 1, RESET_OFFSETS))
+
+    for offset in offsets:
+        what = f"reset {offset} cycles ahead of irq"
+        await run.reset(f"{what}, run")
+        flip_cycle = await run.flip()
+        await ClockCycles(dut.clk, raised - offset)
+
+        # The failing word read as set for every report ahead of the reset
+        env.check()
+        await expect_found(env, run.signature, range(run.first, env.packets_sent))
+        reported = sum(slot.number >= run.first for slot in env.done)
+        dut._log.info(f"{what}: reset {env.cycle - flip_cycle} cycles after the flip, "
+                      f"{reported} reports since the flip")
+
+        # The reset of the next run is the one under test
+        await run.reset(what)
+
+    # The same timing after every reset
+    timing = await run.to_repair("last timing run")
+    await run.check_repair("last timing run")
+    if timing != (written, raised):
+        env.fail(f"last timing run: write and irq {timing} cycles after the flip, the first "
+                 f"run took {(written, raised)}")
     await finish(env)
 
 

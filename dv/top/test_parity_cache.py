@@ -13,11 +13,11 @@ from dmsn_model import check_report
 from dmsn_tables import FLAG_COMMIT, OP_DELETE, Signature, add_descriptor, descriptor
 from dmsn_tb import simulator_errors
 from figures import LATENCY_HIT
-from parity_runs import (CACHE_WORD_BITS, CAUSE_CORRECTED, CAUSE_HARD, RING_ID,
-                         cache_location, check_assertions, clear_log, data_bit_word,
-                         differences, expect_log, fills_after, locate, log_text,
-                         parity_counts, read_log, set_scrub, spread_signatures, text_of,
-                         wait_drop, warm, watch_valid)
+from parity_runs import (CACHE_WORD_BITS, CAUSE_CORRECTED, CAUSE_HARD, PARITY_COUNTERS,
+                         RING_ID, cache_line_sound, cache_location, check_assertions,
+                         clear_log, data_bit_word, differences, expect_log, fills_after,
+                         locate, log_text, parity_counts, read_log, set_scrub,
+                         spread_signatures, text_of, wait_drop, warm, watch_valid)
 
 ALPHABET = b"ghijklmnopqrstuvwxyz"
 DRAM_LATENCY = 200
@@ -574,4 +574,226 @@ async def scrub_meets_invalidation(dut):
         if seen != {0, 1}:
             problems.append(f"{operation}: scrub outcomes {sorted(seen)} over the sweep, the "
                             f"meeting cycle was not crossed")
+    raise_problems(env, problems)
+
+
+# ============================================================================
+# Lookups in flight at a scrub invalidation
+# ============================================================================
+
+IN_FLIGHT_OFFSETS = range(-8, 9)
+
+
+class InFlight:
+    """Times a lookup against the scrub's finding of a failing line.
+
+    The Meeting's scout fixes the scrub pointer, so the scrub reaches the
+    target line a fixed number of cycles after the scout's invalidation. The
+    packet is sent so that a failing hit on the line alone would invalidate it
+    offset cycles after the scrub's own invalidation would. The reader is the
+    target, or a neighbour in another way of the target's set.
+    """
+
+    def __init__(self, env, bd, meeting, reader):
+        self.env = env
+        self.bd = bd
+        self.meeting = meeting
+        self.reader = reader
+
+    def lines(self):
+        return locate(self.bd, [self.meeting.scout, self.meeting.target, self.reader])
+
+    async def warm(self):
+        meeting = self.meeting
+        await warm(self.env, [meeting.scout, meeting.target, self.reader])
+        await ClockCycles(self.env.dut.clk, 8)
+
+    async def send_at(self, cycle, signature):
+        env = self.env
+        if cycle <= env.cycle + 1:
+            raise AssertionError(f"send cycle {cycle} already passed at cycle {env.cycle}")
+        await ClockCycles(env.dut.clk, cycle - env.cycle)
+        env.send(env.traffic.beats(text_of(signature)))
+
+    async def hit_latency(self):
+        """Cycles from the send to the invalidation by a failing hit of the target."""
+        env, bd = self.env, self.bd
+        target = self.meeting.target
+        await set_scrub(env, False)
+        await self.warm()
+        line = self.lines()[target.record]
+        drops = {}
+        watcher = cocotb.start_soon(watch_valid(env, bd, [line], drops))
+        for copy in range(2):
+            bd.flip_cache_data(*line, 5, copy)
+        sent = env.cycle + 4
+        await self.send_at(sent, target)
+        await finish(env, counters=False)
+        watcher.cancel()
+        await set_scrub(env, True)
+        if not drops.get(line):
+            raise AssertionError(f"failing hit did not invalidate line {line}")
+        return drops[line][0] - sent
+
+    async def distance(self):
+        await self.warm()
+        distance, lines = await self.meeting.distance()
+        lines.update(locate(self.bd, [self.reader]) if self.reader.record not in lines else {})
+        return distance, lines
+
+    async def trial(self, offset, hit, distance, lines):
+        env, bd, meeting = self.env, self.bd, self.meeting
+        await self.warm()
+        if self.lines() != lines:
+            return None
+        scout, target, reader = (lines[meeting.scout.record], lines[meeting.target.record],
+                                 lines[self.reader.record])
+        before = await parity_counts(env, PARITY_COUNTERS + ("SCAN_ERRORS",))
+        drops = {}
+        watcher = cocotb.start_soon(watch_valid(env, bd, [scout, target], drops))
+        fills = []
+        reads = cocotb.start_soon(env.watch_reads(env.table.record_address(self.reader.record),
+                                                  fills))
+        bd.flip_cache_data(*scout, 2, 1)
+        found = await wait_drop(env, drops, scout, 4 * env.build.cache_records, "scout")
+
+        # The scout's event is cleared, so that OVERFLOW tells of two events
+        await clear_log(env)
+        bit = meeting.random.randrange(CACHE_DATA_BITS)
+        flipped = env.cycle
+        for copy in range(2):
+            bd.flip_cache_data(*target, bit, copy)
+        first = len(env.done)
+        await self.send_at(found + distance - hit + offset, self.reader)
+        await finish(env, counters=False)
+        watcher.cancel()
+        reads.cancel()
+        steps = differences(before, await parity_counts(env, PARITY_COUNTERS + ("SCAN_ERRORS",)))
+        steps["CACHE_DATA_PARITY"] -= 1
+        log = await read_log(env)
+        status = await env.read(INT_STATUS)
+        slot = env.done[first]
+        latency = env.latencies()[first]
+        refetches = len(fills_after(fills, flipped))
+        dropped = drops.get(target, [None])[0]
+
+        what = f"record {self.reader.record} at offset {offset:+d}"
+        found_by = steps["CACHE_DATA_PARITY"]
+        problems = []
+        if slot.report["count"] != 1:
+            problems.append(f"{what}: report count {slot.report['count']}, expected 1")
+        if slot.report["scan_error"] or steps["SCAN_ERRORS"]:
+            problems.append(f"{what}: scan error flag {slot.report['scan_error']}, "
+                            f"SCAN_ERRORS {steps['SCAN_ERRORS']}")
+        if found_by not in (1, 2) or steps["CACHE_TAG_PARITY"]:
+            problems.append(f"{what}: CACHE_DATA_PARITY {found_by} and CACHE_TAG_PARITY "
+                            f"{steps['CACHE_TAG_PARITY']} for the target, expected 1 or 2 "
+                            f"and 0")
+        if dropped is None:
+            problems.append(f"{what}: line {target} not invalidated")
+        kinds = ("ON_USE", "BY_SCRUB") if self.reader is meeting.target else ("BY_SCRUB",)
+        location = cache_location(*target, data_bit_word(bit))
+        if log["kind"] not in kinds:
+            problems.append(f"{what}: PARITY_LOG {log_text(log)}, expected one of {kinds}")
+        else:
+            problems += expect_log(log, "CACHE_DATA", log["kind"], location, what)
+        if log["overflow"] != (found_by == 2):
+            problems.append(f"{what}: PARITY_LOG overflow {int(log['overflow'])} after "
+                            f"{found_by} events")
+        if status & (CAUSE_CORRECTED | CAUSE_HARD) != CAUSE_CORRECTED:
+            problems.append(f"{what}: INT_STATUS 0x{status:x}, PARITY_CORRECTED alone expected")
+        if self.reader is meeting.target:
+            outcome = {2: "both"}.get(found_by, "lookup" if log["kind"] == "ON_USE" else "scrub")
+            if refetches != 1:
+                problems.append(f"{what}: {refetches} fills of the record, expected 1")
+            if latency > LATENCY_HIT + 2 * DRAM_LATENCY:
+                problems.append(f"{what}: latency {latency} above "
+                                f"{LATENCY_HIT + 2 * DRAM_LATENCY} cycles")
+        else:
+            outcome = "scrub" if dropped == found + distance else "scrub moved"
+            if found_by != 1:
+                problems.append(f"{what}: {found_by} data failures, the scrub's alone expected")
+            if refetches or latency > LATENCY_HIT:
+                problems.append(f"{what}: neighbour in line {reader} took {refetches} fills "
+                                f"and {latency} cycles, a hit expected")
+
+        # The next lookup of the reader hits a sound line
+        for way in range(self.env.build.cache_ways):
+            problems += [f"{what}: {p}" for p in cache_line_sound(env, bd, target[0], way)]
+        before = await parity_counts(env)
+        fills, slot = await lookup(env, self.reader)
+        after = differences(before, await parity_counts(env))
+        if slot.report["count"] != 1 or after["CACHE_DATA_PARITY"] or after["CACHE_TAG_PARITY"]:
+            problems.append(f"{what}: next lookup gave count {slot.report['count']} with "
+                            f"steps {after}")
+        text = (f"{what}: {outcome}, {found_by} data failures, log {log_text(log)}, "
+                f"{refetches} fills, latency {latency}, target invalidated "
+                f"{dropped - found if dropped else None} cycles after the scout")
+        return outcome, text, problems
+
+
+async def in_flight_sweep(dut, seed, neighbour):
+    assertions = simulator_errors()
+    rng = random.Random(cocotb.RANDOM_SEED + seed)
+    build = build_of(dut)
+    signatures = spread_signatures(build, rng, 8)
+    env = await start(dut, signatures, input_pause=0.0, output_pause=0.0, latency=DRAM_LATENCY,
+                      watchdog_cycles=1000000)
+    env.assertions = assertions
+    bd = Backdoor(env)
+    meeting = Meeting(env, bd, rng, signatures)
+    await meeting.order()
+    reader = meeting.target
+    if neighbour:
+        reader = Signature(90, bytes(rng.choice(ALPHABET) for _ in range(12)), class_index=5,
+                           record=meeting.target.record + build.cache_sets)
+        env.table.add(reader)
+        await env.backdoor()
+    flight = InFlight(env, bd, meeting, reader)
+    hit = await flight.hit_latency()
+    distance, lines = await flight.distance()
+    if neighbour and lines[reader.record][0] != lines[meeting.target.record][0]:
+        raise AssertionError(f"neighbour line {lines[reader.record]} outside the set of "
+                             f"{lines[meeting.target.record]}")
+    dut._log.info(f"scout record {meeting.scout.record}, target record {meeting.target.record}, "
+                  f"reader record {reader.record}, lines {lines}, scrub distance {distance}, "
+                  f"failing hit invalidates {hit} cycles after the send")
+
+    problems = []
+    outcomes = set()
+    for offset in IN_FLIGHT_OFFSETS:
+        result = await flight.trial(offset, hit, distance, lines)
+        if result is None:
+            distance, lines = await flight.distance()
+            result = await flight.trial(offset, hit, distance, lines)
+        if result is None:
+            raise AssertionError("the cached lines moved between trials")
+        outcome, text, found_problems = result
+        dut._log.info(text)
+        outcomes.add(outcome)
+        problems += found_problems
+    await finish(env)
+    dut._log.info(f"outcomes over the sweep: {sorted(outcomes)}")
+    return env, outcomes, problems
+
+
+@cocotb.test()
+async def lookup_meets_scrub_invalidation(dut):
+    env, outcomes, problems = await in_flight_sweep(dut, 8, neighbour=False)
+
+    # The lookup found the failure at the early offsets and the scrub at the late ones
+    if not {"lookup", "scrub"} <= outcomes:
+        problems.append(f"outcomes {sorted(outcomes)} over the sweep, the scrub's visit was "
+                        f"not crossed")
+    raise_problems(env, problems)
+
+
+@cocotb.test()
+async def neighbour_lookup_meets_scrub(dut):
+    env, outcomes, problems = await in_flight_sweep(dut, 9, neighbour=True)
+
+    # A neighbour's lookup in the scrub's read cycle moves the scrub's invalidation
+    if "scrub moved" not in outcomes:
+        problems.append(f"outcomes {sorted(outcomes)} over the sweep, no lookup took the "
+                        f"scrub's read cycle")
     raise_problems(env, problems)

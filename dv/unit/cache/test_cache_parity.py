@@ -361,6 +361,72 @@ async def data_parity_full_fill_table(dut):
     finish(bench)
 
 
+@cocotb.test()
+async def retry_across_second_fill(dut):
+    """A fill opened by a lookup at the first fill's return is stale once a
+    failing hit invalidates the line, so the retry is served by a fill issued
+    after the invalidation, wherever the second fill returns."""
+    bench = await setup(dut, 36, cycles=200000)
+    bench.scrub(False)
+    bench.arready_rate = 1.0
+    bench.dram.latency = (120, 120)
+    return_delay = 120 + 4
+    next_record = iter(range(5000, 6000, 3))
+
+    async def open_two_fills(offset):
+        record = next(next_record)
+        first = bench.lookup([record])
+        while not reads_of(bench, record):
+            await RisingEdge(dut.clk)
+        second = []
+        bench.timed[reads_of(bench, record)[0]["cycle"] + return_delay + offset].append(
+            lambda: second.extend(bench.lookup([record])))
+        await wait_answers(bench, first)
+        await ClockCycles(dut.clk, 8)
+        return record, first + second
+
+    # The offset at which the second lookup misses and opens a second fill
+    opening = None
+    for offset in range(-6, 10):
+        record, keys = await open_two_fills(offset)
+        await wait_answers(bench, keys)
+        if len(reads_of(bench, record)) == 2:
+            opening = offset
+            break
+    assert opening is not None, "no lookup around the fill's return opened a second fill"
+    dut._log.info("second fill opened by a lookup %d cycles after the first fill's return",
+                  opening)
+
+    # A failing hit on the line installed by the first fill, timed around the
+    # return of the second
+    for offset in range(-10, 5):
+        record, keys = await open_two_fills(opening)
+        if len(reads_of(bench, record)) != 2:
+            await wait_answers(bench, keys)
+            assert len(reads_of(bench, record)) == 2, f"offset {offset}: no second fill"
+        while bench.way_of(record) is None:
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        bench.flip_data(bench.set_of(record), bench.way_of(record), 64 * 3 + 1)
+        failures = bench.counts["data_parity"]
+        sent = reads_of(bench, record)[1]["cycle"] + return_delay + offset
+        failing = []
+        bench.timed[sent].append(lambda: failing.extend(bench.lookup([record])))
+        while bench.cycle <= sent:
+            await RisingEdge(dut.clk)
+        await wait_answers(bench, keys + failing)
+        answer = result(bench, failing[0])
+        reads = reads_of(bench, record)
+        dut._log.info("offset %+d: %d reads, last at %+d from the failing lookup, latency %d",
+                      offset, len(reads), reads[-1]["cycle"] - sent, answer["latency"])
+        assert answer["error"] == 0 and answer["version"] == 0, f"offset {offset}: {answer}"
+        assert bench.counts["data_parity"] == failures + 1, f"offset {offset}: failures"
+        assert len(reads) == 3 and reads[-1]["cycle"] > sent, \
+            f"offset {offset}: retry not served by a fill issued after the failing hit"
+    await drain(bench)
+    finish(bench)
+
+
 # ----------------------------------------------------------------------------
 # Scrub
 # ----------------------------------------------------------------------------
