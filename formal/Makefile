@@ -8,14 +8,15 @@ JOBS      ?= $(shell nproc)
 TRACKER_TASKS    := ownership lookups matches progress progress_reach reach
 RELEASE_TASKS    := slots reports beats report_slot capture_order progress progress_reach reach
 REASSEMBLY_TASKS := ownership counts order reserve reach
-BLOOM_TASKS      := scrub_visit scrub_source scrub_reach
+BLOOM_TASKS      := scrub_visit scrub_visit_layout scrub_visit_array scrub_source scrub_reach scrub_reach_array
 
 # Longest runs first, so the job slots fill evenly
 RUNS := bloom_scrub_reach reassembly_reach reassembly_ownership reassembly_reserve tracker_lookups \
         tracker_matches tracker_ownership release_report_slot release_reach tracker_reach \
         reassembly_order reassembly_counts release_beats release_progress release_capture_order \
         release_slots release_reports release_progress_reach tracker_progress tracker_progress_reach \
-        bloom_scrub_visit bloom_scrub_source
+        bloom_scrub_reach_array bloom_scrub_visit bloom_scrub_visit_array bloom_scrub_source \
+        bloom_scrub_visit_layout
 
 .PHONY: all runs summary
 all:

@@ -20,6 +20,16 @@ module dmsn_bloom_scrub_formal
     input logic                         shadow_check_valid,
     input logic [FILTERS-1:0][HASHES-1:0] shadow_check_fail,
 
+    // Visit reads in flight and the scrub's visit state
+    input logic [2:0]                        copy_read_valid,
+    input logic [2:0][WORD_ADDRESS_BITS-1:0] copy_read_word,
+    input logic [1:0]                        shadow_read_valid,
+    input logic [1:0][WORD_ADDRESS_BITS-1:0] shadow_read_word,
+    input logic                              scrub_visiting,
+    input logic                              scrub_failing,
+    input logic                              scrub_copy_seen,
+    input logic                              scrub_shadow_seen,
+
     input logic                                                   op_valid_s1,
     input filter_t                                                filter_s1,
     input logic [HASHES-1:0][WORD_ADDRESS_BITS-1:0]               word_s1,
@@ -53,21 +63,31 @@ module dmsn_bloom_scrub_formal
   // Visit bound
   // ==========================================================================
 
-  // Each word counts the idle read cycles (no beat at the read stage and a
-  // shadow scrub read) since the pointer last left it. A failing check ends
-  // the bound, because a repair waits for the write path.
+  // Each word counts the idle read cycles (no probe read at the read stage
+  // and a shadow scrub read) since the pointer last left it. The bound ends
+  // at the first failing check, because a repair waits for the write path,
+  // and at the first pause of the scrub, because a paused scrub drops its
+  // visit.
   logic          idle;
   logic          failure_seen_q;
+  logic          started_q;
+  logic          paused_q;
+  logic          visit_scope;
   word_address_t pointer_q;
   count_t        idle_count_q [WORDS];
+  count_t        visit_cost_q;
   logic          visit_ok;
 
   assign idle = scrub_active && copy_idle && shadow_scrub_read;
+  assign visit_scope = !failure_seen_q && !paused_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       failure_seen_q <= 1'b0;
+      started_q      <= 1'b0;
+      paused_q       <= 1'b0;
       pointer_q      <= '0;
+      visit_cost_q   <= '0;
       for (int word = 0; word < WORDS; word++) begin
         idle_count_q[word] <= '0;
       end
@@ -76,7 +96,17 @@ module dmsn_bloom_scrub_formal
           || (shadow_check_valid && shadow_check_fail != '0)) begin
         failure_seen_q <= 1'b1;
       end
+      if (scrub_active) begin
+        started_q <= 1'b1;
+      end else if (started_q) begin
+        paused_q <= 1'b1;
+      end
       pointer_q <= scrub_word;
+      if (scrub_word != pointer_q) begin
+        visit_cost_q <= count_t'(idle);
+      end else if (idle && visit_cost_q != '1) begin
+        visit_cost_q <= visit_cost_q + 1'b1;
+      end
       for (int word = 0; word < WORDS; word++) begin
         if (pointer_q == word_address_t'(word) && scrub_word != word_address_t'(word)) begin
           idle_count_q[word] <= count_t'(idle);
@@ -94,7 +124,72 @@ module dmsn_bloom_scrub_formal
         visit_ok = 1'b0;
       end
     end
-    visit_ok = visit_ok || failure_seen_q;
+    visit_ok = visit_ok || !visit_scope;
+  end
+
+  // ==========================================================================
+  // Visit invariants
+  // ==========================================================================
+
+  // The cost of a word is the idle cycles spent at it, at most VISIT_CYCLES.
+  // A word d words behind the pointer has counted at most d full costs and
+  // the cost of the pointer word so far. With the read invariant below this
+  // closes the induction that the visit bound alone does not.
+  logic count_ok;
+
+  always_comb begin
+    word_address_t behind;
+    count_ok = (visit_cost_q <= count_t'(VISIT_CYCLES));
+    for (int word = 0; word < WORDS; word++) begin
+      behind = pointer_q - word_address_t'(word) - word_address_t'(1);
+      if ({1'b0, idle_count_q[word]}
+          > (COUNT_BITS + 1)'(VISIT_CYCLES * behind) + {1'b0, visit_cost_q}) begin
+        count_ok = 1'b0;
+      end
+    end
+    count_ok = count_ok || !visit_scope;
+  end
+
+  // Each idle cycle at the pointer word puts one copy read and one shadow
+  // read of it into the pipelines, so the cost so far bounds how far its
+  // oldest reads have gone, and a cost of four means the word is visited.
+  // In the cycle after the pointer moves no visit has begun.
+  logic [2:0] copy_at;
+  logic [1:0] shadow_at;
+  logic       steady;
+  logic       reads_ok;
+
+  always_comb begin
+    for (int stage = 0; stage < 3; stage++) begin
+      copy_at[stage] = copy_read_valid[stage] && copy_read_word[stage] == scrub_word;
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      shadow_at[stage] = shadow_read_valid[stage] && shadow_read_word[stage] == scrub_word;
+    end
+    steady = (scrub_word == pointer_q);
+
+    reads_ok = scrub_visiting && !scrub_failing;
+    if (steady) begin
+      if (visit_cost_q >= 1) begin
+        reads_ok &= started_q;
+        reads_ok &= copy_at != '0 || scrub_copy_seen;
+        reads_ok &= shadow_at != '0 || scrub_shadow_seen;
+      end
+      if (visit_cost_q >= 2) begin
+        reads_ok &= copy_at[2:1] != '0 || scrub_copy_seen;
+        reads_ok &= shadow_at[1] || scrub_shadow_seen;
+      end
+      if (visit_cost_q >= 3) begin
+        reads_ok &= copy_at[2] || scrub_copy_seen;
+        reads_ok &= scrub_shadow_seen;
+      end
+      reads_ok &= (visit_cost_q < 4) || scrub_copy_seen;
+      reads_ok &= (visit_cost_q <= 4);
+    end else begin
+      reads_ok &= scrub_word == pointer_q + 1'b1;
+      reads_ok &= !scrub_copy_seen && !scrub_shadow_seen;
+    end
+    reads_ok = reads_ok || !visit_scope;
   end
 
   // ==========================================================================
@@ -165,6 +260,8 @@ module dmsn_bloom_scrub_formal
   always_comb begin
     if (rst_n) begin
       bloom_scrub_visit : assert (visit_ok);
+      bloom_invariant_visit_count : assert (count_ok);
+      bloom_invariant_visit_reads : assert (reads_ok);
       bloom_write_source : assert (source_ok == '1);
       bloom_write_parity : assert (port_ok == '1);
       bloom_invariant_forward : assert (forward_ok);
@@ -173,6 +270,10 @@ module dmsn_bloom_scrub_formal
 `else
   bloom_scrub_visit :
   assert property (@(posedge clk) disable iff (!rst_n) visit_ok);
+  bloom_invariant_visit_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_ok);
+  bloom_invariant_visit_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_ok);
   bloom_write_source :
   assert property (@(posedge clk) disable iff (!rst_n) source_ok == '1);
   bloom_write_parity :

@@ -9,7 +9,9 @@ module dmsn_bloom_scrub_harness
     parameter int SETTLE_CYCLES     = 4
 ) (
     input logic                                                     clk,
-    input logic                                                     beat_valid,
+    input logic                                                     hash_bloom_valid,
+    input probe_mask_t                                              hash_bloom_window_valid,
+    input logic                                                     scrub_enable,
     input logic                                                     command_valid,
     input filter_write_t                                            command,
     input logic [FILTERS-1:0][HASHES-1:0][FILTER_STORED_BITS-1:0]   shadow_a_read_data,
@@ -75,6 +77,16 @@ module dmsn_bloom_scrub_harness
   word_address_t                                           copy_check_word;
   logic                                                    shadow_check_valid;
   word_address_t                                           shadow_check_word;
+  logic          [2:0]                                     copy_read_q;
+  word_address_t [2:0]                                     copy_word_q;
+  logic                                                    shadow_read_q;
+  word_address_t [1:0]                                     shadow_word_q;
+
+  // Idle read cycles as in dmsn_bloom. A beat with no byte to probe leaves
+  // the read ports to the scrub.
+  logic                                                    probe_any;
+
+  assign probe_any = hash_bloom_valid && (hash_bloom_window_valid != '0);
 
   dmsn_bloom_write #(
       .WORD_ADDRESS_BITS(WORD_ADDRESS_BITS)
@@ -121,7 +133,7 @@ module dmsn_bloom_scrub_harness
   ) u_scrub (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .scrub_enable        (1'b1),
+      .scrub_enable        (scrub_enable),
       .init_done           (bloom_init_done),
       .scrub_active        (scrub_active),
       .scrub_word          (scrub_word),
@@ -146,6 +158,8 @@ module dmsn_bloom_scrub_harness
       .scrub_pass_done     (scrub_pass_done)
   );
 
+  // State 0 is SCRUB_VISIT. The proof frontend does not resolve the label
+  // through the hierarchy.
   dmsn_bloom_scrub_formal #(
       .WORD_ADDRESS_BITS(WORD_ADDRESS_BITS)
   ) u_formal (
@@ -153,12 +167,20 @@ module dmsn_bloom_scrub_harness
       .rst_n               (rst_n),
       .scrub_active        (scrub_active),
       .scrub_word          (scrub_word),
-      .copy_idle           (!beat_valid),
+      .copy_idle           (!probe_any),
       .shadow_scrub_read   (shadow_scrub_read),
       .copy_check_valid    (copy_check_valid),
       .copy_check_fail     (copy_fail),
       .shadow_check_valid  (shadow_check_valid),
       .shadow_check_fail   (shadow_fail),
+      .copy_read_valid     (copy_read_q),
+      .copy_read_word      (copy_word_q),
+      .shadow_read_valid   ({shadow_check_valid, shadow_read_q}),
+      .shadow_read_word    (shadow_word_q),
+      .scrub_visiting      (u_scrub.state == 2'd0),
+      .scrub_failing       ((u_scrub.copy_failed | u_scrub.shadow_failed) != '0),
+      .scrub_copy_seen     (u_scrub.copy_seen),
+      .scrub_shadow_seen   (u_scrub.shadow_seen),
       .op_valid_s1         (u_write.op_valid_s1),
       .filter_s1           (u_write.filter_s1),
       .word_s1             (u_write.word_s1),
@@ -184,20 +206,15 @@ module dmsn_bloom_scrub_harness
   // Scrub read pipelines of dmsn_bloom
   // ==========================================================================
 
-  // A cycle with no beat at the read stage reads the pointer word in every
-  // copy, and its check returns three cycles later. The shadow read returns
-  // its check two cycles after the write path's scrub read.
-  logic          [2:0] copy_read_q;
-  word_address_t [2:0] copy_word_q;
-  logic                shadow_read_q;
-  word_address_t [1:0] shadow_word_q;
-
+  // A cycle with no probe read reads the pointer word in every copy, and
+  // its check returns three cycles later. The shadow read returns its check
+  // two cycles after the write path's scrub read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_read_q   <= '0;
       shadow_read_q <= 1'b0;
     end else begin
-      copy_read_q   <= {copy_read_q[1:0], !beat_valid && scrub_active};
+      copy_read_q   <= {copy_read_q[1:0], !probe_any && scrub_active};
       shadow_read_q <= shadow_scrub_read;
     end
     copy_word_q   <= {copy_word_q[1:0], scrub_word};
@@ -220,12 +237,15 @@ module dmsn_bloom_scrub_harness
   // Contracts
   // ==========================================================================
 
-  // The visit bound is proved for passes without failures, and the source
-  // property for any check result and any shadow contents.
+  // The command engine names only physical filters. The visit bound is
+  // claimed for passes without a failing check, and the source property for
+  // any check result and any shadow contents. Probe inputs, commands, the
+  // scrub enable and the shadow read data are otherwise free in every cycle.
   always_comb begin
     if (rst_n) begin
       bloom_command_filter : assume (!command_valid || command.filter < filter_t'(FILTERS));
-      bloom_no_failure : assume (copy_fail == '0 && shadow_fail == '0);
+      bloom_no_failure :
+      assume ((!copy_check_valid || copy_fail == '0) && (!shadow_check_valid || shadow_fail == '0));
     end
   end
 
@@ -243,6 +263,8 @@ module dmsn_bloom_scrub_harness
       cover_repair_hard : cover (repair_result_valid && repair_result_hard != '0);
       cover_scrub_hard : cover (scrub_hard_valid);
       cover_visit_bound : cover (u_formal.idle_count_q[0] == u_formal.VISIT_BOUND);
+      cover_idle_empty_beat : cover (u_formal.idle && hash_bloom_valid);
+      cover_resume : cover (u_formal.paused_q && scrub_active && scrub_pass_done);
       cover_forward : cover (u_write.op_valid_s1 && u_write.written_s2 != '0
                              && u_write.filter_s2 == u_write.filter_s1
                              && u_write.word_s2[0] == u_write.word_s1[0]);

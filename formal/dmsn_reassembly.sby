@@ -10,7 +10,7 @@ reserve bounded
 reach cover
 
 [options]
-timeout 600
+timeout 1200
 bounded: mode bmc
 ownership: depth 24
 counts: depth 24

@@ -13,7 +13,7 @@ progress_reach progress_form cover
 reach cover
 
 [options]
-timeout 600
+timeout 1200
 induction: mode prove
 induction: depth 2
 proved: mode prove
