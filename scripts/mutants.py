@@ -171,16 +171,20 @@ def apply(row, folder):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
 
-    # A line moved by edits elsewhere in the file is found near its old place,
-    # or anywhere in the file when it is the only line with that text
+    # A line moved by edits elsewhere in the file is the nearest line with its
+    # text within 40 lines of its old place, or anywhere in the file when it
+    # is the only line with that text. Two lines at the same distance are gone
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        nearby = [place for place in range(max(0, index - 40), min(len(lines), index + 41))
-                  if lines[place].strip() == row["old"]]
-        if len(nearby) != 1:
-            nearby = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(nearby) != 1:
-            return False
-        index = nearby[0]
+        nearby = sorted((abs(place - index), place)
+                        for place in range(max(0, index - 40), min(len(lines), index + 41))
+                        if lines[place].strip() == row["old"])
+        if nearby and (len(nearby) == 1 or nearby[0][0] != nearby[1][0]):
+            index = nearby[0][1]
+        else:
+            anywhere = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(anywhere) != 1:
+                return False
+            index = anywhere[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
