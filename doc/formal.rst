@@ -33,6 +33,11 @@ beyond the depth a task can check. A proof by k-induction with strengthening
 invariants was tried and did not end in the time a task may take, so no
 reassembly property is proved for every depth (section Limits).
 
+The filter scrub's visit bound and repair sources are proved for every depth
+with 8 words a segment. The visit bound closes by k-induction with two
+strengthening invariants, both on the scrub with its write path and on the
+Bloom array itself (section Filter Scrub).
+
 Files
 =====
 
@@ -52,6 +57,7 @@ File                                   Contents
 ``formal/dmsn_reassembly.sby``         Reassembly runs, one task per property group
 ``formal/dmsn_bloom_scrub_formal.sv``  Scrub visit and write source checker
 ``formal/dmsn_bloom_scrub_harness.sv`` Filter scrub and write path harness, read pipelines
+``formal/dmsn_bloom_array_harness.sv`` Bloom array harness with free RAM read data
 ``formal/dmsn_bloom_scrub.sby``        Filter scrub runs
 ``formal/Makefile``                    Runs every task and prints the results
 ====================================== ===================================================
@@ -66,9 +72,10 @@ flop models. The tracker sources are ``dmsn_tracker.sv`` and
 ``dmsn_reassembly_free_list.sv``, with 64 held lines of 64 bytes, 8
 descriptors, 4 hole entries and a largest packet of 16 lines. The filter
 scrub sources are ``dmsn_bloom_scrub.sv`` and ``dmsn_bloom_write.sv``, with
-3 physical filters of 8 segments and 8 words of 33 bits a segment. The scrub
-visit and cover tasks set the harness parameter ``WORD_ADDRESS_BITS`` to 2,
-which gives 4 words a segment.
+3 physical filters of 8 segments and 8 words of 33 bits a segment. The array
+tasks add ``dmsn_bloom.sv`` and cut its RAM wrappers, so that every read
+returns free data. The ``scrub_visit`` and ``scrub_reach`` tasks set the
+harness parameter ``WORD_ADDRESS_BITS`` to 2, which gives 4 words a segment.
 
 Harnesses
 =========
@@ -525,35 +532,65 @@ that a join still extends, so the order terms are evaluated.
 Filter Scrub
 ============
 
-Harness
--------
+Harnesses
+---------
 
 The scrub harness connects the filter scrub to the write path as the Bloom
 array does, and copies the array's two scrub read pipelines. A cycle with no
-beat at the read stage reads the pointer word in every copy, and its check
-returns three cycles later. A shadow scrub read, made by the write path in
-every cycle in which it takes no set or repair, returns its check two cycles
-later. A change to either latency in ``dmsn_bloom.sv`` must be copied into
-the harness. The table gives the inputs.
+probe read reads the pointer word in every copy, and its check returns three
+cycles later. A cycle without a probe read is one with no beat, or with a
+beat whose window-valid mask is zero, as ``probe_any`` in ``dmsn_bloom.sv``
+defines it. A shadow scrub read, made by the write path in every cycle in
+which it takes no set or repair, returns its check two cycles later. The
+table gives the inputs.
 
 ===================== ==========================================================
 Input                 Behaviour
 ===================== ==========================================================
-Beat valid            Free, so any cycle may carry a beat
+Probe valid and       Free, so any cycle may carry a beat, with or without
+window-valid mask     bytes to probe
 Write commands        Free sets, clears and family writes, each naming one of
                       the 3 filters, with free hash indexes
 Shadow read data      Free 33-bit words for both shadows of every segment, so
                       any word may fail its parity
 Check results         Free failure flags for the copy and shadow checks
-                      (source and cover tasks), none in the visit task
-Scrub enable          Held high. The scrub starts when the reset sweep ends
+                      (source and cover tasks). In the visit tasks no check
+                      that returns fails.
+Scrub enable          Free, so the scrub may pause and resume in any cycle
 ===================== ==========================================================
+
+The array harness drives ``dmsn_bloom.sv`` itself at the layout size, with
+free probe inputs (valid, beat, window-valid mask, hashes and families), free
+write commands and a free scrub enable. The run script cuts every RAM wrapper,
+so each copy and shadow read returns free data. The idle read cycle, the copy
+read, the shadow read and both check pipelines are then the array's own. The
+checker takes the idle read cycle from the probe inputs as the interface
+specification defines it, and not from the array, so an array that kept its
+read ports from the scrub in such a cycle would fail the bound.
+
+Both harnesses make the same two assumptions, and leave every other input
+free in every cycle. The table gives them.
+
+==================== ===========================================================
+Assumption           Reason
+==================== ===========================================================
+Commands name one    The command engine writes only physical filters, and the
+of the 3 filters     array checker asserts this as ``write_filter_legal``
+No failing check     The visit bound is claimed only for passes without a
+(visit tasks only)   failure, because a repair waits for the write path. This
+                     is a scope and not a contract. A check that does not
+                     return is unconstrained.
+==================== ===========================================================
+
+The harnesses do not assume the array's other guarantees, such as no beat
+before the end of the reset sweep, legal opcodes or a command held until it
+is taken, so they allow more behaviour than the array's neighbours produce.
 
 Properties
 ----------
 
-An idle cycle is a cycle in which the scrub is active, no beat is at the read
-stage and the write path makes a shadow scrub read. The checker keeps one
+An idle cycle is a cycle in which the scrub is active, no probe reads the
+filters and the write path makes a shadow scrub read. The checker keeps one
 ghost counter per word of the idle cycles since the pointer last left it.
 With every check passing, a word is visited at most 5 idle cycles after the
 pointer reaches it. The first idle cycle reads the word in the copies and the
@@ -564,49 +601,88 @@ and small builds), and every word is visited again within that many idle
 cycles. The specification's figure of
 ``WORDS`` idle cycles is the least a pass can take, because the read stage
 reads the pointer word in every idle cycle while its check is on the way.
+The bound ends at the first failing check and at the first pause of the
+scrub, because a paused scrub drops its visit, as in the array checker.
+
+Two invariants make the bound inductive. A ghost counter holds the cost of
+the pointer word, the idle cycles spent at it so far. The count invariant
+states that a word ``d`` words behind the pointer has counted at most
+``5 d`` idle cycles plus that cost, and that the cost is at most 5. The read
+invariant ties the cost to the reads in flight. After one idle cycle at the
+pointer word a copy read and a shadow read of it are in their pipelines, each
+further idle cycle means they have moved one stage on, and a cost of four
+means both checks have been taken. In the cycle after the pointer moves, it
+has moved by one word and no check of the new word has been taken.
+
 The table gives the properties.
 
-=========================== ============================================== ============ ==============
-Property                    Statement                                      Kind         Task
-=========================== ============================================== ============ ==============
-``bloom_scrub_visit``       No word waits more than ``5 WORDS`` idle       pdr          ``scrub_visit``
-                            cycles since the pointer last left it, until
-                            a check fails
-``bloom_write_source``      Every segment written by a set or repair takes induction    ``scrub_source``
-                            its data from the newest forwarded write, else
-                            from shadow A if A passes, else from shadow B,
-                            and the word taken passes its parity check
-``bloom_write_parity``      Every word written to the filter arrays has    induction    ``scrub_source``
-                            even parity
-``bloom_invariant_forward`` The words of the two writes in flight have     induction    ``scrub_source``
-                            even parity
-=========================== ============================================== ============ ==============
+=============================== ============================================== ============ =======================
+Property                        Statement                                      Kind         Task
+=============================== ============================================== ============ =======================
+``bloom_scrub_visit``           No word waits more than ``5 WORDS`` idle       pdr,         ``scrub_visit``,
+                                cycles since the pointer last left it, until   induction    ``scrub_visit_layout``,
+                                a check fails or the scrub pauses                           ``scrub_visit_array``
+``bloom_invariant_visit_count`` A word's count is at most 5 for each word      pdr,         as above
+                                after it and before the pointer, plus the      induction
+                                pointer word's cost, which is at most 5
+``bloom_invariant_visit_reads`` The cost of the pointer word is matched by     pdr,         as above
+                                its copy and shadow reads in flight or taken   induction
+``bloom_write_source``          Every segment written by a set or repair takes induction    ``scrub_source``
+                                its data from the newest forwarded write, else
+                                from shadow A if A passes, else from shadow B,
+                                and the word taken passes its parity check
+``bloom_write_parity``          Every word written to the filter arrays has    induction    ``scrub_source``
+                                even parity
+``bloom_invariant_forward``     The words of the two writes in flight have     induction    ``scrub_source``
+                                even parity
+=============================== ============================================== ============ =======================
+
+The table gives the visit tasks.
+
+======================== ========= ===== ===============================================
+Task                     Harness   Words Engine
+======================== ========= ===== ===============================================
+``scrub_visit``          Scrub     4     abc ``pdr``
+``scrub_visit_layout``   Scrub     8     k-induction at depth 2 (Bitwuzla)
+``scrub_visit_array``    Array     8     k-induction at depth 2 (Bitwuzla)
+======================== ========= ===== ===============================================
 
 The source properties close by k-induction at depth 4 without added
-invariants, with 8 words a segment. The visit property is proved for every
-depth by abc ``pdr`` with 4 words a segment. With 8 words, ``pdr`` reached
-frame 47 in 98 s without a result, and a bounded run needs about 60 cycles
-before a counter can pass 40, so the layout size is not run. A copy of the
-write unit that takes shadow A whether or not it passes failed
-``bloom_write_source``. A copy of the
-checker with a bound of 4 idle cycles a word failed at step 22, so the bound
-of 5 is needed.
+invariants, with 8 words a segment. Without the two visit invariants the
+visit property still closes with ``pdr`` at 4 words, in 26 s. At 8 words
+``pdr`` without them reached frame 82 on the former harness in 600 s without
+a result, and ended with a proof in 559 s on the present one. With them
+``pdr`` closes at 8 words in 42 s. The count invariant alone fails its
+induction step.
+
+Planted faults show that the terms are evaluated. A copy of the write unit
+that takes shadow A whether or not it passes failed ``bloom_write_source`` at
+step 10 in a bounded run. A copy of the checker with a bound of 4 idle cycles
+a word failed ``bloom_scrub_visit`` at step 42 with 4 words, so the bound of 5
+is needed. A copy of the scrub harness whose copy read ignores the
+window-valid mask failed ``bloom_scrub_visit`` at step 28. Two copies of
+``dmsn_bloom.sv``, one whose ``probe_any`` ignores the window-valid mask and
+one whose copy check flag does, failed ``bloom_invariant_visit_reads`` in a bounded run of the
+array task at step 10, while the unchanged array passed that run to step 24.
 
 The Bloom array checker (``rtl/checkers/dmsn_bloom_checker.sv``) carries
 ``bloom_scrub_visit``, ``bloom_write_source`` and ``bloom_write_parity`` as
 concurrent assertions in every simulation of the array, with one idle count
-per word. There an idle cycle is one without a probe read, which is a cycle
-with no beat or with a beat whose window-valid mask is zero, as in
-``dmsn_bloom.sv``. The unit tests of the filter, the top-level parity and scan
-tests and the lint of the three builds pass with them.
+per word. Its idle cycle, its failure scope and its pause scope are those of
+the proofs. The unit tests of the filter, the top-level parity and scan tests
+and the lint of the three builds pass with them. The array checker does not
+carry the two visit invariants.
 
 The scrub reach task, with 4 words a segment, covers the end of the reset
 sweep, a completed pass, a word whose counter reaches the bound of 20, a set
-written and a set failed, a
-repair with and without a hard segment, a scrub hard error and a set that
-takes a forwarded word. Every cover was reached, the sweep's end in step 5,
-a repair in step 12, a pass in step 24 and the bound of 20 in step 25, so
-the bound is met.
+written and a set failed, a repair with and without a hard segment, a scrub
+hard error, a set that takes a forwarded word, an idle cycle with a beat
+that has no byte to probe, and a pass completed after a pause. Every cover
+was reached, the sweep's end and the idle cycle with a beat in step 5, a
+repair in step 12, a pass and a pass after a pause in step 24, and the bound
+of 20 in step 25, so the bound is met. The array reach task covers an idle
+cycle with a beat that has no byte to probe (step 9) and a pointer move
+(step 14).
 
 Cache Parity Model
 ==================
@@ -614,7 +690,10 @@ Cache Parity Model
 The record cache's parity rules are checked in the Murphi model of the cache
 pipeline (``model/cache_pipeline.m``, described in Damson-DPI Update Protocol
 and Cache Models, section Cache Pipeline Model). The model follows the cache
-RTL stage for stage. The table gives what it adds.
+RTL stage for stage, except that its scrub also reads while a repair entry
+is queued and needs no cycle to load a new set's tags, where the RTL's scrub
+waits. The model's scrub therefore takes cycles that the RTL's does not, and
+never fewer. The table gives what it adds.
 
 =================== ==========================================================
 Part                Behaviour
@@ -727,38 +806,52 @@ switches run with the parity configuration (``SCRUB_BUSY`` with two ways,
 above each ended within 2 s after 1,135 to 38,278 states. With several
 verifier threads the count at the counterexample varies from run to run.
 
-=================== ============================== ==========================================
-Switch              Property violated              Trace
-=================== ============================== ==========================================
-``RETRY_EARLY``     Retry after the invalidation   A line is installed, a hit fails in copy
-                                                   0, and its retry enters s1 before the
-                                                   repair invalidation and reads the line
-``TAG_UNCHECKED``   Data equals DRAM               Record 0 is installed, its tag fails so
-                                                   that it names record 1, and a lookup of
-                                                   record 1 hits and receives record 0
-``SCRUB_BUSY``      Data equals DRAM               Records 0 and 1 fill both ways, and a
-                                                   scrub read in a lookup cycle of record 0
-                                                   takes the RAM address, so the lane
-                                                   receives record 1
-``NO_STALE_MARK``   Retried lookup misses          A lookup misses while the record's fill
-                                                   returns and opens a second fill, the first
-                                                   installs, a hit fails, and the second fill
-                                                   returns after the invalidation, installs
-                                                   the record, and the retry hits it
-``RETRY_UNCOUNTED`` Tables never overflow          A second fill of a record is open when a
-                                                   hit on it fails, a lookup of the other
-                                                   record accepted in the same cycle takes
-                                                   the last fill entry, and the retry enters
-                                                   and misses with no fill entry free
-=================== ============================== ==========================================
+=================== ============================== ================================= ===================================
+Switch              Property violated              Trace                             Tests
+=================== ============================== ================================= ===================================
+``RETRY_EARLY``     Retry after the invalidation   A line is installed, a hit fails  cache_parity (data_parity_retry,
+                                                   in copy 0, and its retry enters   data_parity_retry_latency,
+                                                   s1 before the repair              data_parity_burst),
+                                                   invalidation and reads the line   top_parity_cache
+                                                                                     (data_flip_refetch,
+                                                                                     lookup_meets_scrub_invalidation)
+``TAG_UNCHECKED``   Data equals DRAM               Record 0 is installed, its tag    cache_parity (tag_parity_on_lookup,
+                                                   fails so that it names record 1,  tag_parity_other_way,
+                                                   and a lookup of record 1 hits     tag_parity_both_lanes),
+                                                   and receives record 0             top_parity_cache (tag_flip)
+``SCRUB_BUSY``      Data equals DRAM               Records 0 and 1 fill both ways,   cache_parity (scrub_lookup_visits),
+                                                   and a scrub read in a lookup      top_parity_cache
+                                                   cycle of record 0 takes the RAM   (neighbour_lookup_meets_scrub)
+                                                   address, so the lane receives
+                                                   record 1
+``NO_STALE_MARK``   Retried lookup misses          A lookup misses while the         cache_parity
+                                                   record's fill returns and opens   (retry_across_second_fill)
+                                                   a second fill, the first
+                                                   installs, a hit fails, and the
+                                                   second fill returns after the
+                                                   invalidation, installs the
+                                                   record, and the retry hits it
+``RETRY_UNCOUNTED`` Tables never overflow          A second fill of a record is      cache_parity
+                                                   open when a hit on it fails, a    (data_parity_full_fill_table)
+                                                   lookup of the other record
+                                                   accepted in the same cycle takes
+                                                   the last fill entry, and the
+                                                   retry enters and misses with no
+                                                   fill entry free
+=================== ============================== ================================= ===================================
+
+The counterexamples of ``NO_STALE_MARK`` and ``RETRY_UNCOUNTED`` are
+reached by unit tests only, which drive the fill returns directly. No
+top-level case times a second fill of a record against a failing hit.
 
 Running
 =======
 
 ``make formal`` runs every task as a job of its own, ``JOBS`` at a time, and
 prints one line per task with its result and run time in seconds. It fails
-unless every task ends in PASS. A task that times out (600 s), errors, finds a
-counterexample or ends undecided fails. The work folders, logs and any
+unless every task ends in PASS. A task that times out (1,200 s, and 1,500 s
+for the scrub cover task), errors, finds a counterexample or ends undecided
+fails. The work folders, logs and any
 counterexample trace (``engine_0/trace.vcd``, or ``trace_induct.vcd`` for a
 failed induction step) are left in ``build/formal``. The reassembly tasks
 write their traces by simulating the Yosys witness (``vcd_sim``), and the
@@ -792,14 +885,17 @@ Task                         Kind         Result Time (s)
 ``reassembly_order``         bmc, 22      pass         68
 ``reassembly_reserve``       bmc, 30      pass         98
 ``reassembly_reach``         cover, 48    pass        239
-``bloom_scrub_visit``        pdr          pass         35
-``bloom_scrub_source``       induction    pass         14
-``bloom_scrub_reach``        cover, 40    pass        322
+``bloom_scrub_visit``        pdr          pass          5
+``bloom_scrub_visit_layout`` induction    pass          2
+``bloom_scrub_visit_array``  induction    pass          5
+``bloom_scrub_source``       induction    pass          9
+``bloom_scrub_reach``        cover, 28    pass         64
+``bloom_scrub_reach_array``  cover, 20    pass         18
 ============================ ============ ====== ========
 
-The scrub tasks were timed in a run of their own targets
-(``make -C formal bloom_scrub_visit bloom_scrub_source bloom_scrub_reach``),
-two at a time, and are not part of the 435 s above.
+The scrub tasks were timed in two runs of their own targets side by side,
+one for ``bloom_scrub_reach`` and one for the other five, each with
+``JOBS=1``. They are not part of the 435 s above.
 
 Simulation
 ==========
@@ -966,13 +1062,17 @@ count of lines held by holding entries still ranges over all 64 lines. The
 property tasks were not run to an end on this form, so it is not part of
 ``make formal`` and every reassembly property stays bounded.
 
-The scrub visit bound is proved with 4 words a segment, and only for passes
-in which every check passes and the scrub stays enabled. Repairs, clears that
-hold a repair and the settle wait after a repair add cycles that depend on
-the write path, so no bound is claimed for a pass that meets a failure. The
-harness copies the Bloom array's read pipelines instead of instantiating the
-array, so the probe reads, the copy RAMs and the probe failure count are not
-part of the proof.
+The scrub visit bound is proved with 4 and 8 words a segment, and only for
+passes in which every check passes and the scrub is not paused. Repairs,
+clears that hold a repair and the settle wait after a repair add cycles that
+depend on the write path, so no bound is claimed for a pass that meets a
+failure. A pause drops the visit in progress, so no bound is claimed after
+the first pause either. The 128 words of the large and small builds are not
+run. The scrub harness copies the Bloom array's read pipelines, and a change
+to their latencies in ``dmsn_bloom.sv`` must be copied into it. The array
+task checks the bound on the array's own pipelines, but with free RAM read
+data, so the RAM contents, the probe results and the probe failure count
+are not part of the proof.
 
 The cache parity model leaves out the following.
 

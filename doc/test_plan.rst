@@ -597,10 +597,25 @@ on from there                               (scrub_disabled), top_parity_cache
 Single flips under sets and probes all      bloom_parity (random_flips_under_traffic)    --
 repaired, with every member probed after
 its set hitting
-Random traffic with ADD and DELETE and      top_parity_random (random_flips,             ``cache_event_during_fill``
-single flips in filter words and cache      random_flips_second_seed),
-lines, every filter flip repaired once, no  top_parity_random_large (random_flips)
-hard error and both scrubs passing
+Random traffic with ADD and DELETE and      top_parity_random (random_flips,             ``cache_event_during_fill``,
+single flips in filter words and cache      random_flips_second_seed,                    ``cause_parity_corrected``,
+lines, every filter flip repaired once, no  random_flip_resets), top_parity_random_large ``parity_log_overflow``
+hard error and both scrubs passing, with    (random_flips, random_flip_resets)
+PARITY_LOG holding an entry of one of the
+flips, OVERFLOW after events of both units
+or repairs at two words, and
+PARITY_CORRECTED exactly when a repair or
+invalidation was counted
+Reset under traffic 0 to 3 cycles after a   top_parity_random (random_flip_resets),      ``reset_under_traffic``,
+filter repair, up to 40 cycles after a flip top_parity_random_large                      ``filter_event_under_traffic``
+just ahead of the scrub pointer, during a   (random_flip_resets)
+cache data retry and when a parity counter
+has just stepped, the flipped words kept in
+reset, left zero by the sweep with every
+tag entry invalid, the registers, causes
+and counters at their reset values, both
+scrubs passing again and no event from a
+flip made before the reset
 Set that takes a passing shadow corrects a  top_parity (shadow_flip_add_cost),           --
 single failed shadow without a count or log top_parity_figures, top_parity_figures_large
 entry, within the ADD cost (DR-35)          (add_cost_failed_shadow)
@@ -689,10 +704,30 @@ Reset at a repair, up to three cycles after top_parity (reset_during_repair)    
 it and at a random time after a flip,
 leaving the log, counters and causes clear
 and the word sound
+Reset at each of the cycles from the write  top_parity                                   --
+of a filter repair back to four cycles      (reset_at_repair_under_traffic)
+before it, under traffic carrying the
+signature, the word read as set before the
+reset, zero in every RAM after the sweep,
+every report matching after it, and the
+repair at the same cycle in a last run
+Lookup of a line swept across the cache     top_parity_cache                             --
+scrub's finding of a failure in it, found   (lookup_meets_scrub_invalidation)
+by the lookup, the scrub or both, each
+match reported through one refetch, both
+events counted with OVERFLOW
+Lookup of another way of the set swept      top_parity_cache                             --
+across the scrub's read of a failing line,  (neighbour_lookup_meets_scrub), cache_parity
+answered from its own line                  (scrub_lookup_visits)
+Failing hit on a line whose second fill is  cache_parity (retry_across_second_fill)      --
+in flight, the retry served by a fill
+issued after the invalidation
 Packets and ADDs that wait for the sweep    top_parity (first_access_after_reset)        --
 meet written words and give no parity event
-SCRUB_ENABLE cleared during the sweep,      top_parity (scrub_disabled_in_sweep)         --
-after which no scrub pass starts
+SCRUB_ENABLE cleared at once and 400        top_parity (scrub_disabled_in_sweep)         --
+cycles into the sweep, after the filter and
+cache sweeps, after which no scrub pass
+starts
 Clearing write of PARITY_LOG and an event   regs (parity_log_clear_timing,               ``parity_clear_meets_event``
 in one cycle, the event kept with VALID set parity_log_random), top_parity
 and OVERFLOW clear, swept across the event  (log_clear_meets_event)
