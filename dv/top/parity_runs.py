@@ -2,16 +2,18 @@
 # parity_runs.py : parity and scrub checks and figures
 # ============================================================================
 
+import collections
 import random
 import time
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import figures
 from dmsn_backdoor import CACHE_DATA_BITS, CACHE_PARITY_BITS, Backdoor
-from dmsn_env import (COUNTER_BASE, COUNTERS, CTRL, CTRL_SCRUB, INT_ENABLE, INT_STATUS,
-                      PARITY_LOG, SNAPSHOT, build_of, finish, start)
+from dmsn_env import (COUNTER_BASE, COUNTERS, CTRL, CTRL_SCRUB, CUR_GEN_LO, INT_ENABLE,
+                      INT_STATUS, PARITY_LOG, SNAPSHOT, build_of, filter_location, finish,
+                      start)
 from dmsn_tables import FILTER_WORD_BITS, add_descriptor, parity
 from dmsn_tb import simulator_errors
 from random_runs import random_packets, random_signatures
@@ -199,6 +201,85 @@ def fills_after(log, cycle):
 
 
 # ============================================================================
+# Parity log and causes against the flips
+# ============================================================================
+
+FILTER_EVENTS = ("PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD")
+CACHE_EVENTS = ("CACHE_TAG_PARITY", "CACHE_DATA_PARITY")
+CORRECTING_EVENTS = ("FILTER_REPAIRS", "CACHE_TAG_PARITY", "CACHE_DATA_PARITY")
+EVENT_COUNTERS = FILTER_EVENTS + CACHE_EVENTS
+
+
+def flip_events(flipper):
+    """PARITY_LOG entries (array, kind, location) that the single flips can give.
+
+    A read copy fails on a probe, logged at word 0, or at its repair; a shadow
+    only at its repair. A cache line fails on a lookup or on the scrub. A
+    single flip gives no hard error.
+    """
+    events = set()
+    for _, physical, segment, word, ram, _ in flipper.filter_flips:
+        location = filter_location(physical, segment, word)
+        if ram in ("a", "b"):
+            events.add(("SHADOW", "BY_SCRUB", location))
+        else:
+            events.add(("FILTER", "BY_SCRUB", location))
+            events.add(("FILTER", "ON_USE", filter_location(physical, segment, 0)))
+    for _, line, field, _, bit in flipper.cache_flips:
+        if field == "data":
+            array, location = "CACHE_DATA", cache_location(*line, data_bit_word(bit))
+        else:
+            array, location = "CACHE_TAG", cache_location(*line)
+        events |= {(array, kind, location) for kind in ("ON_USE", "BY_SCRUB")}
+    return events
+
+
+async def check_log(env, flipper, base=None, settled=False):
+    """Problems of PARITY_LOG and the parity causes for the flips since base.
+
+    The event counters are read before and after the log, so an event between
+    the reads is neither missed nor charged. With settled every flip has been
+    found, and repairs at two word addresses come in two visits of the
+    pointer, so the second sets OVERFLOW.
+    """
+    base = base or dict.fromkeys(EVENT_COUNTERS, 0)
+    first = differences(base, await parity_counts(env, EVENT_COUNTERS))
+    log = await read_log(env)
+    causes = await env.read(INT_STATUS) & (CAUSE_CORRECTED | CAUSE_HARD)
+    last = differences(base, await parity_counts(env, EVENT_COUNTERS))
+    counted = " ".join(f"{name}={last[name]}" for name in EVENT_COUNTERS)
+    seen = f"PARITY_LOG {log_text(log)} with {counted}"
+
+    problems = []
+    if any(first.values()) and not log["valid"]:
+        problems.append(f"{seen}: VALID clear after an event")
+    if log["overflow"] and not log["valid"]:
+        problems.append(f"{seen}: OVERFLOW without VALID")
+    if log["valid"] and not any(last.values()):
+        problems.append(f"{seen}: VALID with no event counted")
+    if log["overflow"] and sum(last.values()) < 2:
+        problems.append(f"{seen}: OVERFLOW with fewer than two events counted")
+    entry = (log["array"], log["kind"], log["location"])
+    if log["valid"] and entry not in flip_events(flipper):
+        problems.append(f"{seen}: entry matches none of the {len(flipper.filter_flips)} "
+                        f"filter and {len(flipper.cache_flips)} cache flips")
+    both_units = (any(first[name] for name in FILTER_EVENTS)
+                  and any(first[name] for name in CACHE_EVENTS))
+    if both_units and not log["overflow"]:
+        problems.append(f"{seen}: OVERFLOW clear after filter and cache events")
+    words = {flip[3] for flip in flipper.filter_flips}
+    if settled and len(words) > 1 and not log["overflow"]:
+        problems.append(f"{seen}: OVERFLOW clear after repairs at {len(words)} word addresses")
+    if any(first[name] for name in CORRECTING_EVENTS) and not causes & CAUSE_CORRECTED:
+        problems.append(f"{seen}: PARITY_CORRECTED clear after a corrected event")
+    if causes & CAUSE_CORRECTED and not any(last[name] for name in CORRECTING_EVENTS):
+        problems.append(f"{seen}: PARITY_CORRECTED set with no repair or invalidation")
+    if causes & CAUSE_HARD:
+        problems.append(f"{seen}: PARITY_HARD set after single flips")
+    return problems, log
+
+
+# ============================================================================
 # Random regression with bit flips
 # ============================================================================
 
@@ -214,12 +295,13 @@ class Flipper:
         self.cache_flips = []
         self.words = set()
 
-    def filter_flip(self):
+    def filter_flip(self, word=None):
         build = self.env.build
+        chosen = word
         while True:
             physical = self.random.randrange(build.filters)
             segment = self.random.randrange(8)
-            word = self.random.randrange(build.segment_words)
+            word = self.random.randrange(build.segment_words) if chosen is None else chosen
             if (physical, segment, word) not in self.words | self.avoided:
                 break
         self.words.add((physical, segment, word))
@@ -227,6 +309,7 @@ class Flipper:
         bit = self.random.randrange(FILTER_WORD_BITS + 1)
         self.bd.flip_filter(physical, segment, word, bit, ram)
         self.filter_flips.append((self.env.cycle, physical, segment, word, ram, bit))
+        return self.filter_flips[-1]
 
     def cache_flip(self):
         build = self.env.build
@@ -247,6 +330,13 @@ class Flipper:
             self.bd.flip_cache_tag(*line, field, bit)
             self.cache_flips.append((self.env.cycle, line, field, None, bit))
         return True
+
+    def line_flip(self, line):
+        """One data bit flipped in both copies, so that a hit on either lane fails."""
+        bit = self.random.randrange(CACHE_DATA_BITS + CACHE_PARITY_BITS)
+        for copy in range(2):
+            self.bd.flip_cache_data(*line, bit, copy)
+            self.cache_flips.append((self.env.cycle, line, "data", copy, bit))
 
     async def run(self, flips, spacing):
         for _ in range(flips):
@@ -300,6 +390,47 @@ async def wait_passes(env, passes=2, limit=200000):
             raise AssertionError(f"scrub passes {differences(first, now)} in {limit} cycles")
 
 
+async def settled_checks(env, flipper, before):
+    """Counts, causes and PARITY_LOG once every flip of a flipper has been found."""
+    after = await parity_counts(env)
+    steps = differences(before, after)
+    status = await env.read(INT_STATUS)
+    log = await read_log(env)
+    data_flips = sum(1 for f in flipper.cache_flips if f[2] == "data")
+    tag_flips = len(flipper.cache_flips) - data_flips
+    filter_flips = len(flipper.filter_flips)
+    shadows = sum(1 for f in flipper.filter_flips if f[4] in ("a", "b"))
+    text = (f"filter_flips={filter_flips} (shadows {shadows}) "
+            f"cache_data_flips={data_flips} cache_tag_flips={tag_flips} "
+            + " ".join(f"{name}={steps[name]}" for name in PARITY_COUNTERS)
+            + f" int_status=0x{status:02x} log=({log_text(log)})")
+
+    problems = flipper.filter_problems() + flipper.cache_problems()
+    if steps["FILTER_REPAIRS"] + steps["FILTER_HARD"] < filter_flips:
+        problems.append(f"FILTER_REPAIRS {steps['FILTER_REPAIRS']} and FILTER_HARD "
+                        f"{steps['FILTER_HARD']} for {filter_flips} flipped filter words")
+    if steps["FILTER_REPAIRS"] > filter_flips or steps["FILTER_HARD"]:
+        problems.append(f"FILTER_REPAIRS {steps['FILTER_REPAIRS']} and FILTER_HARD "
+                        f"{steps['FILTER_HARD']} for {filter_flips} single flips, one "
+                        f"repair each")
+    if steps["CACHE_DATA_PARITY"] > data_flips or steps["CACHE_TAG_PARITY"] > 2 * tag_flips:
+        problems.append(f"CACHE_DATA_PARITY {steps['CACHE_DATA_PARITY']} for {data_flips} "
+                        f"data flips, CACHE_TAG_PARITY {steps['CACHE_TAG_PARITY']} for "
+                        f"{tag_flips} tag flips")
+    if flipper.cache_flips and not steps["CACHE_DATA_PARITY"] + steps["CACHE_TAG_PARITY"]:
+        problems.append(f"no cache parity failure counted for {len(flipper.cache_flips)} "
+                        f"flips")
+    if filter_flips and not status & CAUSE_CORRECTED:
+        problems.append("PARITY_CORRECTED cause not raised")
+    if status & CAUSE_HARD:
+        problems.append("PARITY_HARD cause raised without a double failure")
+    if steps["FILTER_SCRUBS"] < 2 or steps["CACHE_SCRUBS"] < 2:
+        problems.append(f"scrub passes {steps['FILTER_SCRUBS']} filter, "
+                        f"{steps['CACHE_SCRUBS']} cache")
+    problems += (await check_log(env, flipper, before, settled=True))[0]
+    return problems, text
+
+
 async def random_flips(dut, packets, flips, spacing=(60, 400), seed_offset=400,
                        phases=3, watchdog_cycles=3000000):
     """Random traffic with ADD and DELETE updates while single bits flip."""
@@ -340,43 +471,323 @@ async def random_flips(dut, packets, flips, spacing=(60, 400), seed_offset=400,
     await finish(env)
     passes_wait = await wait_passes(env)
 
-    after = await parity_counts(env)
-    steps = differences(before, after)
-    status = await env.read(INT_STATUS)
-    log = await read_log(env)
-    data_flips = sum(1 for f in flipper.cache_flips if f[2] == "data")
-    tag_flips = len(flipper.cache_flips) - data_flips
-    filter_flips = len(flipper.filter_flips)
-    shadows = sum(1 for f in flipper.filter_flips if f[4] in ("a", "b"))
+    problems, text = await settled_checks(env, flipper, before)
     print(f"PARITY_RANDOM build={env.build.name} seed_offset={seed_offset} "
-          f"packets={len(env.done)} filter_flips={filter_flips} (shadows {shadows}) "
-          f"cache_data_flips={data_flips} cache_tag_flips={tag_flips} "
-          + " ".join(f"{name}={steps[name]}" for name in PARITY_COUNTERS)
-          + f" int_status=0x{status:02x} log=({log_text(log)}) settle={passes_wait} "
+          f"packets={len(env.done)} {text} settle={passes_wait} "
           f"wall={time.time() - wall:.0f}s")
+    for problem in problems[:10]:
+        dut._log.error(problem)
+    if problems:
+        raise AssertionError(f"{len(problems)} problems, first: {problems[0]}")
+    check_assertions(assertions)
 
-    problems = flipper.filter_problems() + flipper.cache_problems()
-    if steps["FILTER_REPAIRS"] + steps["FILTER_HARD"] < filter_flips:
-        problems.append(f"FILTER_REPAIRS {steps['FILTER_REPAIRS']} and FILTER_HARD "
-                        f"{steps['FILTER_HARD']} for {filter_flips} flipped filter words")
-    if steps["FILTER_REPAIRS"] > filter_flips or steps["FILTER_HARD"]:
-        problems.append(f"FILTER_REPAIRS {steps['FILTER_REPAIRS']} and FILTER_HARD "
-                        f"{steps['FILTER_HARD']} for {filter_flips} single flips, one "
-                        f"repair each")
-    if steps["CACHE_DATA_PARITY"] > data_flips or steps["CACHE_TAG_PARITY"] > 2 * tag_flips:
-        problems.append(f"CACHE_DATA_PARITY {steps['CACHE_DATA_PARITY']} for {data_flips} "
-                        f"data flips, CACHE_TAG_PARITY {steps['CACHE_TAG_PARITY']} for "
-                        f"{tag_flips} tag flips")
-    if flipper.cache_flips and not steps["CACHE_DATA_PARITY"] + steps["CACHE_TAG_PARITY"]:
-        problems.append(f"no cache parity failure counted for {len(flipper.cache_flips)} "
-                        f"flips")
-    if filter_flips and not status & CAUSE_CORRECTED:
-        problems.append("PARITY_CORRECTED cause not raised")
-    if status & CAUSE_HARD:
-        problems.append("PARITY_HARD cause raised without a double failure")
-    if steps["FILTER_SCRUBS"] < 2 or steps["CACHE_SCRUBS"] < 2:
-        problems.append(f"scrub passes {steps['FILTER_SCRUBS']} filter, "
-                        f"{steps['CACHE_SCRUBS']} cache")
+
+# ============================================================================
+# Random regression with resets at flips, repairs and cache retries
+# ============================================================================
+
+RESET_MOMENTS = ("repair", "near", "retry", "counter")
+MOMENT_LIMIT = 30000
+CTRL_RESET = 0x21
+MOMENT_COUNTERS = ("FILTER_REPAIRS", "PROBE_PARITY", "CACHE_DATA_PARITY")
+
+
+class Feeder:
+    """Random packets kept queued, held back while the block is reset."""
+
+    def __init__(self, env, rng, pool, depth=4):
+        self.env = env
+        self.random = rng
+        self.pool = pool
+        self.depth = depth
+        self.held = False
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            if not self.held and len(self.env.queue) < self.depth:
+                oversize = (0,) if self.random.random() < 0.02 else ()
+                random_packets(self.env, self.random, self.pool, self.depth, oversize)
+            await ClockCycles(self.env.dut.clk, 16)
+
+
+async def repair_seen(env, flipper, limit=MOMENT_LIMIT):
+    """Wait on falling edges until a failing flipped filter word is written back.
+
+    Returns the flip, or None after limit cycles.
+    """
+    bd = flipper.bd
+    wanted = {}
+    failing = set()
+    start_cycle = env.cycle
+    while env.cycle - start_cycle < limit:
+        await FallingEdge(env.dut.clk)
+        for flip in flipper.filter_flips:
+            _, physical, segment, word, ram, _ = flip
+            if flip not in wanted:
+                wanted[flip] = env.table.filter_words(physical, segment)[word]
+            if bd.filter_word(physical, segment, word, ram) != wanted[flip]:
+                failing.add(flip)
+            elif flip in failing:
+                return flip
+    return None
+
+
+def cached_line(env, bd, pool, rng, taken):
+    """Set and way of a cached record of the pool on a line not flipped yet, or None."""
+    for signature in rng.sample(pool, min(12, len(pool))):
+        line = bd.cache_line_of(signature.record)
+        if line is not None and line not in taken:
+            return signature, line
+    return None, None
+
+
+async def valid_falls(env, bd, line, limit=MOMENT_LIMIT):
+    start_cycle = env.cycle
+    while env.cycle - start_cycle < limit:
+        await FallingEdge(env.dut.clk)
+        if not bd.cache_tag(*line, "valid"):
+            return True
+    return False
+
+
+async def counter_steps(env, limit=MOMENT_LIMIT):
+    """Poll the low words of the moment counters until one of them steps."""
+    start_cycle = env.cycle
+    first = None
+    while env.cycle - start_cycle < limit:
+        await env.write(SNAPSHOT, 1)
+        values = [await counter_low(env, name) for name in MOMENT_COUNTERS]
+        if first is None:
+            first = values
+        elif values != first:
+            return MOMENT_COUNTERS[next(i for i, v in enumerate(values) if v != first[i])]
+    return None
+
+
+async def reach_moment(env, flipper, moment, rng, pool):
+    """Make a flip and wait for the moment of the reset. Returns what was met, or None."""
+    bd = flipper.bd
+    await FallingEdge(env.dut.clk)
+    if moment in ("repair", "near"):
+        flipper.filter_flip()
+        flip = await repair_seen(env, flipper)
+        if flip is None:
+            return None
+        if moment == "repair":
+            delay = rng.randint(0, 3)
+            await ClockCycles(env.dut.clk, delay)
+            return f"repair of word {flip[3]} +{delay}"
+
+        # The pointer is at the repaired word, so it reaches the new flip
+        # within a few visits
+        word = (flip[3] + rng.randint(1, 2)) % env.build.segment_words
+        flipper.filter_flip(word)
+        delay = rng.randint(0, 40)
+        await ClockCycles(env.dut.clk, delay)
+        return f"flip of word {word} +{delay} after the repair of word {flip[3]}"
+
+    if moment == "retry":
+        signature, line = cached_line(env, bd, pool, rng, {f[1] for f in flipper.cache_flips})
+        if line is None:
+            return None
+        flipper.line_flip(line)
+        env.queue.appendleft(env.traffic.beats(text_of(signature)))
+        if not await valid_falls(env, bd, line):
+            return None
+        delay = rng.randint(0, 12)
+        await ClockCycles(env.dut.clk, delay)
+        return f"invalidation of line {line} +{delay}"
+
+    flipper.filter_flip()
+    if rng.random() < 0.5:
+        flipper.cache_flip()
+    name = await counter_steps(env)
+    return None if name is None else f"step of {name}"
+
+
+async def held_in_reset(env, flipper):
+    """Flipped words read early and late while rst_n is low, and those still failing."""
+    bd = flipper.bd
+    filters = [(physical, segment, word, ram)
+               for _, physical, segment, word, _, _ in flipper.filter_flips
+               for ram in bd.ram_names()]
+    lines = sorted({flip[1] for flip in flipper.cache_flips if flip[2] == "data"})
+
+    def read():
+        words = {key: bd.filter_word(*key) for key in filters}
+        words.update({(line, copy): bd.cache_data(*line, copy) for line in lines
+                      for copy in range(2)})
+        return words
+
+    await ClockCycles(env.dut.clk, 2)
+    early = read()
+    await ClockCycles(env.dut.clk, 4)
+    late = read()
+    failing = sum(1 for _, physical, segment, word, ram, _ in flipper.filter_flips
+                  if early[(physical, segment, word, ram)]
+                  != env.table.filter_words(physical, segment)[word])
+    return early, late, failing
+
+
+def swept(env, flipper):
+    """Problems left after the initialization sweep: flipped words and valid tag entries."""
+    bd = flipper.bd
+    problems = []
+    for _, physical, segment, word, _, _ in flipper.filter_flips:
+        for ram in bd.ram_names():
+            value = bd.filter_word(physical, segment, word, ram)
+            if value:
+                problems.append(f"filter {physical} segment {segment} word {word} ram {ram} "
+                                f"holds 0x{value:09x} after the sweep, expected 0")
+    for set_index in range(env.build.cache_sets):
+        for way in range(env.build.cache_ways):
+            valid = bd.cache_tag(set_index, way, "valid")
+            sound = bd.cache_tag(set_index, way, "parity") == parity(
+                bd.cache_tag(set_index, way, "tag")) ^ valid
+            if valid or not sound:
+                problems.append(f"cache tag entry ({set_index}, {way}) valid {valid} with "
+                                f"parity {'sound' if sound else 'failing'} after the sweep")
+    return problems
+
+
+async def reset_values(env):
+    problems = []
+    ctrl = await env.read(CTRL)
+    if ctrl != CTRL_RESET:
+        problems.append(f"CTRL 0x{ctrl:02x}, expected 0x{CTRL_RESET:02x}")
+    log = await env.read(PARITY_LOG)
+    if log:
+        problems.append(f"PARITY_LOG {log_text(parse_log(log))}, expected 0")
+    causes = await env.read(INT_STATUS) & (CAUSE_CORRECTED | CAUSE_HARD)
+    if causes:
+        problems.append(f"parity causes 0x{causes:02x}, expected none")
+    generation = await env.read64(CUR_GEN_LO)
+    if generation:
+        problems.append(f"CUR_GEN {generation}, expected 0")
+    counts = await parity_counts(env, EVENT_COUNTERS)
+    problems += [f"{name} {value}, expected 0" for name, value in counts.items() if value]
+    return problems
+
+
+async def restart_checked(env, flipper, feeder):
+    """Reset under traffic, check what the reset keeps and clears, then reload.
+
+    RAM contents are not reset, so every flipped word keeps its value while
+    rst_n is low. The sweep then writes every filter word as zero with its
+    parity and invalidates every cache tag entry, so no flip made before the
+    reset can give an event after it, and CTRL, CUR_GEN, PARITY_LOG, the
+    parity causes and the parity counters read their reset values.
+    """
+    env.check()
+    feeder.held = True
+    waiting = env.queue
+    env.queue = collections.deque()
+    sampler = cocotb.start_soon(held_in_reset(env, flipper))
+    await env.reset()
+    early, late, failing = await sampler
+
+    problems = [f"{key} changed from 0x{early[key]:x} to 0x{late[key]:x} in reset"
+                for key in early if early[key] != late[key]]
+    problems += swept(env, flipper)
+    problems += await reset_values(env)
+    await env.configure(env.model.chain_limit, env.first_match)
+    await env.reload()
+    env.generations = (0,)
+    env.queue = waiting
+    feeder.held = False
+    return problems, failing
+
+
+async def scrub_restarted(env, limit):
+    """Wait until both scrubs have completed a pass since the reset."""
+    start_cycle = env.cycle
+    while True:
+        values = await parity_counts(env, ("FILTER_SCRUBS", "CACHE_SCRUBS"))
+        if all(values.values()):
+            return env.cycle - start_cycle
+        if env.cycle - start_cycle > limit:
+            raise AssertionError(f"scrub passes {values} in {limit} cycles after the reset")
+        await ClockCycles(env.dut.clk, 200)
+
+
+async def random_flip_resets(dut, resets, flips=6, last_flips=18, spacing=(60, 400),
+                             seed_offset=600, watchdog_cycles=3000000):
+    """Random traffic with updates and single flips, reset at flips, repairs and retries.
+
+    Each interval between resets gets its own flips, and PARITY_LOG and the
+    causes are checked against them. After the last reset the run settles
+    and every flip of the last interval must be repaired once.
+    """
+    wall = time.time()
+    assertions = simulator_errors()
+    rng = random.Random(cocotb.RANDOM_SEED + seed_offset)
+    signatures = random_signatures(rng, 150)
+    loaded, added = signatures[:120], signatures[120:]
+    for index, signature in enumerate(signatures):
+        signature.record = index
+    env = await start(dut, loaded, input_pause=0.2, output_pause=0.3, latency=(100, 400),
+                      watchdog_cycles=watchdog_cycles)
+    await clear_log(env)
+    bd = Backdoor(env)
+    avoided = words_set_by(env.table, added)
+    updates = Updates(env, rng, loaded, generation=0)
+    feeder = Feeder(env, rng, loaded + added)
+    moments = [RESET_MOMENTS[index % len(RESET_MOMENTS)] for index in range(resets)]
+    rng.shuffle(moments)
+    scrub_limit = FILTER_PASS_BOUND[env.build.name] + 20000
+
+    batch = len(added) // (resets + 1)
+    deleted = []
+    met = []
+    for interval in range(resets + 1):
+        before = await parity_counts(env)
+        flipper = Flipper(env, bd, rng, avoided)
+        count = last_flips if interval == resets else flips
+        flipping = cocotb.start_soon(flipper.run(count, spacing))
+
+        # Updates and a log check under flips
+        chosen = added[interval * batch:(interval + 1) * batch]
+        images = [updates.add(s, commit=s is chosen[-1]) for s in chosen]
+        await updates.phase(f"ADD {len(images)}", images, 1)
+        victims = rng.sample([s for s in loaded if s not in deleted], 2)
+        deleted += victims
+        await updates.phase("DELETE 2", updates.delete(victims), 1)
+        await ClockCycles(dut.clk, rng.randint(200, 1500))
+        problems, log = await check_log(env, flipper, before)
+        for problem in problems:
+            env.fail(f"interval {interval}: {problem}")
+        if interval == resets:
+            break
+
+        # Reset at the moment
+        moment = moments[interval]
+        reached = await reach_moment(env, flipper, moment, rng, loaded)
+        flipping.cancel()
+        flips_made = len(flipper.filter_flips) + len(flipper.cache_flips)
+        problems, failing = await restart_checked(env, flipper, feeder)
+        for problem in problems:
+            env.fail(f"reset {interval} ({moment}): {problem}")
+        updates.generation = 0
+        restart = await scrub_restarted(env, scrub_limit)
+        met.append((moment, reached))
+        print(f"PARITY_RESET build={env.build.name} reset={interval} moment={moment} "
+              f"at=({reached or 'not reached'}) flips={flips_made} failing_at_reset={failing} "
+              f"log_before=({log_text(log)}) scrub_restart={restart} cycle={env.cycle}")
+
+    await flipping
+    feeder.held = True
+    feeder.task.cancel()
+    await finish(env)
+    passes_wait = await wait_passes(env)
+    problems, text = await settled_checks(env, flipper, before)
+    reached = sorted({moment for moment, reached in met if reached})
+    print(f"PARITY_RANDOM_RESETS build={env.build.name} seed_offset={seed_offset} "
+          f"resets={resets} moments_reached={reached} last_interval_packets={len(env.done)} "
+          f"{text} settle={passes_wait} wall={time.time() - wall:.0f}s")
+    missed = sorted(set(moments) - set(reached))
+    if missed:
+        problems.append(f"reset moments never reached: {missed}")
     for problem in problems[:10]:
         dut._log.error(problem)
     if problems:
