@@ -431,11 +431,8 @@ async def settled_checks(env, flipper, before):
     return problems, text
 
 
-async def random_flips(dut, packets, flips, spacing=(60, 400), seed_offset=400,
-                       phases=3, watchdog_cycles=3000000):
-    """Random traffic with ADD and DELETE updates while single bits flip."""
-    wall = time.time()
-    assertions = simulator_errors()
+async def random_start(dut, seed_offset, watchdog_cycles):
+    """Random generator, the 120 signatures loaded, the 30 left to add, and the environment."""
     rng = random.Random(cocotb.RANDOM_SEED + seed_offset)
     signatures = random_signatures(rng, 150)
     loaded, added = signatures[:120], signatures[120:]
@@ -443,6 +440,15 @@ async def random_flips(dut, packets, flips, spacing=(60, 400), seed_offset=400,
         signature.record = index
     env = await start(dut, loaded, input_pause=0.2, output_pause=0.3, latency=(100, 400),
                       watchdog_cycles=watchdog_cycles)
+    return rng, loaded, added, env
+
+
+async def random_flips(dut, packets, flips, spacing=(60, 400), seed_offset=400,
+                       phases=3, watchdog_cycles=3000000):
+    """Random traffic with ADD and DELETE updates while single bits flip."""
+    wall = time.time()
+    assertions = simulator_errors()
+    rng, loaded, added, env = await random_start(dut, seed_offset, watchdog_cycles)
     if not await scrub_enabled(env):
         raise AssertionError("CTRL.SCRUB_ENABLE clear after configuration")
     await clear_log(env)
@@ -721,13 +727,7 @@ async def random_flip_resets(dut, resets, flips=6, last_flips=18, spacing=(60, 4
     """
     wall = time.time()
     assertions = simulator_errors()
-    rng = random.Random(cocotb.RANDOM_SEED + seed_offset)
-    signatures = random_signatures(rng, 150)
-    loaded, added = signatures[:120], signatures[120:]
-    for index, signature in enumerate(signatures):
-        signature.record = index
-    env = await start(dut, loaded, input_pause=0.2, output_pause=0.3, latency=(100, 400),
-                      watchdog_cycles=watchdog_cycles)
+    rng, loaded, added, env = await random_start(dut, seed_offset, watchdog_cycles)
     await clear_log(env)
     bd = Backdoor(env)
     avoided = words_set_by(env.table, added)
