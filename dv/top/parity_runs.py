@@ -1004,9 +1004,12 @@ async def cache_passes(dut, cycles=20000, idle_passes=40):
     if idle_mean is None or abs(idle_mean - lines) > 2 * idle_gap / (len(idle_steps) - 1):
         problems.append(f"cache scrub pass of {idle_mean} cycles with no lookups, "
                         f"{lines} expected")
+    # Each step is seen up to one poll gap late, so the mean is known to within
+    # a gap over the number of passes
+    light_gap = poll_gap(samples)
     if mean is None:
         problems.append(f"fewer than two cache scrub steps in {cycles} cycles at light load")
-    elif mean < lines:
+    elif mean < lines - light_gap / (len(cache_steps) - 1):
         problems.append(f"cache scrub pass of {mean:.0f} cycles at light load, shorter than "
                         f"one cycle per line")
     if problems:

@@ -133,13 +133,14 @@ async def parity_registers(dut):
     await env.write(INT_ENABLE, 0)
 
     # Passes count while SCRUB_ENABLE is set, at most one a filter word or
-    # cache line per cycle, and stop when it is cleared
+    # cache line per cycle, and stop when it is cleared. A window of n
+    # shortest passes can hold n + 1 pass ends
     before = await scrub_passes(env)
     start = env.cycle
     await ClockCycles(dut.clk, SCRUB_WINDOW)
     after = await scrub_passes(env)
     elapsed = env.cycle - start + 40
-    limits = (elapsed // env.build.segment_words, elapsed // env.build.cache_records)
+    limits = (elapsed // env.build.segment_words + 1, elapsed // env.build.cache_records + 1)
     for name, first, last, limit in zip(("FILTER_SCRUBS", "CACHE_SCRUBS"), before, after,
                                         limits):
         if not 0 < last - first <= limit:
