@@ -52,7 +52,9 @@ Test runs
 
 Each test runs in its own folder, ``build/coverage/run/NAME``, with the same
 cocotb module, Python path and seed as ``make test`` gives it. The tests run
-in parallel, one per job, and a test starts as soon as its model is built.
+in parallel, one per job, and a test is ready as soon as its model is built.
+A free job takes the ready test that ``COVERAGE_FIRST`` in the Makefile names
+first, so the longest tests start early, and then the others in their order.
 
 The model starts from random values (``+verilator+rand+reset+2``), seeded
 with the test's seed (``+verilator+seed+N``), as the simulator starts from a
@@ -160,11 +162,15 @@ Cover points are never excluded.
 Measured Figures
 ================
 
-The figures below were measured by ``make coverage`` in a clean clone on 8
-cores, run beside the mutant and formal stages of the same continuous
-integration steps. All 66 registered tests were built and run on Verilator
-from a random start: 34 unit tests and 32 top-level tests. Every test passed,
-and ``dv/known_failing.txt`` names none. No model failed to build.
+The figures below were measured by ``make coverage`` within ``make ci`` in a
+clean clone on 8 cores. All 78 registered tests were built and run on
+Verilator from a random start, and ``dv/known_failing.txt`` names none. No
+model failed to build. Two test cases failed on bounds of their own that were
+one step too tight: ``top_registers`` (parity_registers) allowed one pass end
+too few in its window, and ``top_parity_figures_large`` (cache_scrub_passes)
+compared a sampled mean with no allowance for the sampling. Both bounds were
+corrected after the run, and the two cases then passed on the same Verilator
+models. The figures merge the coverage files of the 76 tests that passed.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -172,28 +178,30 @@ are 100% for lines and branches except in the units named below it.
 ============ ========= ========
 Figure       Points    Measured
 ============ ========= ========
-Line         703/707   99.4%
-Branch       1176/1182 99.5%
-Cover points 142/142   --
+Line         799/803   99.5%
+Branch       1293/1300 99.5%
+Cover points 177/177   --
 ============ ========= ========
 
-The run ended with the line below and exit status 0.
+The run ended with the line below.
 
 ::
 
-  COVERAGE line=99.4% branch=99.5% covers=142/142 target=90%
+  COVERAGE line=99.5% branch=99.5% covers=177/177 target=90%
 
 The points not hit are the default arms of case statements in
 ``dmsn_command.sv``, ``dmsn_command_fetch.sv`` and ``dmsn_command_filter.sv``,
-the ``TAIL_CARRIED`` return of ``dmsn_flow_context.sv`` (a branch), and five
-branches of ``dmsn_command_filter.sv``. Those five are the waits of the
-filter-write sequence for a set, a family change and the spare's clear to be
-accepted. The Bloom array accepts each of them at once outside the sweep
-after reset, and the engine runs only after that sweep, so no test can reach
-them. They are left in the figures rather than excluded. The exclusions removed 15
-points: 10 in ``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
-``dmsn_collector.sv`` and 1 in ``dmsn_tracker_entries.sv``.
+the ``TAIL_CARRIED`` return of ``dmsn_flow_context.sv`` (a branch), five
+branches of ``dmsn_command_filter.sv`` and one branch of
+``dmsn_bloom_write.sv``. The five are the waits of the filter-write sequence
+for a set, a family change and the spare's clear to be accepted. The Bloom
+array accepts each of them at once outside the sweep after reset, and the
+engine runs only after that sweep, so no test can reach them. They are left
+in the figures rather than excluded. The exclusions removed 16 points: 10 in
+``class_length`` of ``dmsn_pkg.sv``, 4 in ``bucket_columns`` of
+``dmsn_collector.sv``, 1 in ``dmsn_tracker_entries.sv`` and 1 in
+``dmsn_bloom_scrub.sv``.
 
-Built from scratch, the run took 4,738 s while it shared the machine with the
-mutant and formal stages. The longest tests were the large-build random
-reordering regression and the rate match sweeps.
+Built from scratch, the run took 2,267 s after the mutant and formal stages.
+The longest tests were the large-build parity figures (1,170 s) and the
+large-build rate match sweeps (881 s and 745 s), which are started first.

@@ -36,6 +36,7 @@ Latency condition                               The specification bounds the all
                                                 at 20 seeds in packet and stream form it stays
                                                 within 48 cycles in both builds
                                                 (``make test-top_rate_match``,
+                                                ``make test-top_rate_match_stream``,
                                                 ``make test-top_rate_match_large``,
                                                 ``make test-top_rate_match_stream_large``), but
                                                 no derivation covers it
@@ -197,18 +198,19 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     The stages of ``.ci/run`` ran in a clean clone
-                                                on 8 cores: lint and elab in 9 minutes, then,
-                                                side by side after a mutant table fix, mutants
-                                                (3 jobs, 21 minutes), formal (2 jobs, 18
-                                                minutes) and coverage (8 jobs, 79 minutes).
-                                                Run one after another a full run is expected
-                                                near 90 minutes, three times the half-hour aim
-                                                and within the two hours that continuous
-                                                integration allows on this machine. The three
-                                                rate match tests added about 25 minutes of
-                                                test time each. On a 2-core machine the run
-                                                would exceed two hours
+Continuous integration time                     ``make ci`` ran in 44 minutes in a clean clone
+                                                on 8 cores, against the half-hour aim: lint
+                                                and elab under a minute, mutants beside formal
+                                                6 minutes, coverage 38 minutes. Coverage is
+                                                bound by the Verilator models, which spend
+                                                about 2 ms a cycle with coverage and
+                                                assertions on (about 70% of a top-level
+                                                test's time). A profile of the Python
+                                                testbench found about 9% to gain on the
+                                                saturated figure runs, which was not applied.
+                                                The longest test, ``top_parity_figures_large``,
+                                                took 19 minutes. On a 2-core machine the run
+                                                would take about three hours
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then
                                                 scanned without carry across the loss. The
@@ -264,6 +266,91 @@ Rotation depth in the large build               The attack test rotates classes 
                                                 (``make test-top_rotation``,
                                                 ``make test-top_rotation_layout``,
                                                 ``make test-top_keys``)
+Stuck cache data bit                            A stuck bit in a cached line never ends in the
+                                                scan-error flag. Each lookup that hits the line
+                                                fails its check, invalidates the line and is
+                                                answered from a new fill, which installs the
+                                                record again, usually in the same way. Every
+                                                use of such a line therefore costs one DRAM
+                                                latency and one parity count, with correct
+                                                reports (``make test-top_parity_cache``,
+                                                case ``stuck_data_bit``). The retried lookup
+                                                always follows its own invalidation, so the
+                                                second-failure path that sets the scan-error
+                                                flag cannot be reached from the ports. The
+                                                cache unit test reaches it with a backdoor
+                                                write of the tag between the invalidation and
+                                                the retry (``make test-cache_parity``)
+Failed set in the spare of a rebuild            When a set to the spare filter of a rebuild in
+                                                progress finds both shadows failed, the host
+                                                must finish that rebuild with SWAP and rebuild
+                                                the class again at once, because REBUILD is
+                                                refused while a rebuild is active and nothing
+                                                else clears the spare. The new key can be
+                                                missed until the second SWAP
+                                                (Damson-DPI Interface Specification, Parity and
+                                                Scrub, Sets)
+Probe failure location                          A probe read that fails logs its filter and
+                                                segment with word 0, because the probe path
+                                                does not carry the word address to the log.
+                                                The scrub logs the word when it reaches it
+Filter scrub pass bound                         The specification derives the full-load pass
+                                                bound from one idle read cycle per largest
+                                                packet and a visit check of at most four
+                                                cycles (37,376 cycles large, 147,968 small).
+                                                The SymbiYosys proofs of the visit bound hold
+                                                at four and eight words a segment, also around
+                                                the filter array's own idle decision, and
+                                                assume no failing check and no pause. The
+                                                128-word segments of the large and small
+                                                builds are not proved (``make formal``,
+                                                ``bloom_scrub_visit``,
+                                                ``bloom_scrub_visit_layout``,
+                                                ``bloom_scrub_visit_array``). The full-load
+                                                figure is measured, 36,992 cycles large and
+                                                74,304 small
+                                                (``make test-top_parity_figures_large``,
+                                                ``make test-top_parity_figures``)
+Record cache file size                          ``dmsn_cache.sv`` holds about 770 lines of
+                                                logic after the scrub, retry queue and report
+                                                moved to their own modules, above the house
+                                                limit of about 600. The miss table is the next
+                                                part to move, which needs the top checker's
+                                                bind paths changed
+Parity model liveness                           The Murphi model of the cache pipeline checks
+                                                safety with single-bit failures (one failing
+                                                word at a time, lane 0, two records) but not
+                                                liveness, because every run with liveness and
+                                                failures ran past five minutes (Damson-DPI
+                                                Formal Verification, Cache Parity Model)
+Hard-error reports unchecked by assertions      No checker property ties the three filter
+                                                hard errors (a set or a repair finding both
+                                                shadows failed, a word failing again right
+                                                after its repair) to FILTER_HARD, the log's
+                                                array and kind and its location. Only the
+                                                directed tests check them (``make
+                                                test-top_parity``, both_shadows_hard,
+                                                ``make test-bloom_parity``)
+Filter parity unit test on the layout build     ``dv/unit/bloom/test_bloom_parity.py`` names
+                                                filters 3 to 5 and read port 6, which the
+                                                layout build (3 filters, 4 ports) lacks, so it
+                                                is registered for the small build only. In
+                                                the layout build the filter parity and scrub
+                                                run only in the top-level key rotation, with
+                                                no bit flipped
+                                                (``make test-top_rotation_layout``)
+Cover points of resets in a repair              No cover point shows a reset landing during a
+                                                filter repair or a cache retry. The random
+                                                resets of ``make test-top_parity_random`` and
+                                                the swept resets of ``make test-top_parity``
+                                                (reset_at_repair_under_traffic) place them,
+                                                but coverage cannot count them
+Second fill against a failing hit               The model counterexamples of a second fill of
+                                                a record against a failing hit
+                                                (``NO_STALE_MARK``, ``RETRY_UNCOUNTED``) are
+                                                reproduced by cache unit tests only, which
+                                                drive the fill returns directly, and by no
+                                                top-level case
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided

@@ -87,9 +87,9 @@ subset runs with ``python3 scripts/mutants.py run --jobs 6 unit ...``. A row
 is killed when its ``make test-<test>`` target fails, which it does on a
 failed test case and on a simulator error such as a failed checker assertion.
 A row's line is looked for at its recorded number. A line moved by edits
-elsewhere in its file is looked for within 40 lines of that number and then
-anywhere in the file, and it is taken only where exactly one line holds its
-text. A row whose copy does not build, or whose line is not found this way, is
+elsewhere in its file is taken as the nearest line with its text within 40
+lines of that number, unless two such lines are equally near, and otherwise
+as the only line with its text anywhere in the file. A row whose copy does not build, or whose line is not found this way, is
 reported as such and counts as failed until it leaves the table. The runner
 prints one line per row and closes with a count in which a killed, waived or
 proved row passes. It exits non-zero when a row fails.
@@ -123,6 +123,12 @@ cache:4:cache_parity regs:2:regs command:2:command`` run on the uncommitted
 parity sources. Row 11 left the table when the filter scrub rewrote its line,
 the read enable of a filter copy's port, which now reads the stage-1 enable
 alone because idle cycles load the scrub's enables into the same register.
+Row 78 was drawn on the register that holds both scrubs off until INIT_DONE,
+with ``python3 scripts/mutants.py draw --since f736ffb regs:2:regs``, which
+found one line with an operator. That register moved row 75's line 11 lines
+down, to 6 lines above a second line with the same text, and the runner then
+found two lines in its window and reported the line gone. The runner now
+takes the nearest line, which is row 75's own.
 
 The rows of the filter, cache, register and command units (9, 10, 25 to 28,
 30, 35 to 42, 53 and 66 to 77) were run with
@@ -145,6 +151,10 @@ counts ahead of the hold decision. Row 29's line
 lines apart, and the port added for fills in flight moved both, so the runner
 can no longer tell which copy the row names. Both rows left the table, which
 now holds 59 rows: 49 killed, 8 proved equivalent and 2 waived.
+
+The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
+8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
+2 waived.
 
 The ``make mutants`` run of release 1.2, in a continuous integration run of a
 clean clone on 8 cores, covered the 49 rows that the table then held: 43
@@ -238,6 +248,7 @@ Id   Test       Line                                      Outcome
 75   regs       ``control/dmsn_regs.sv:398``              Killed
 76   command    ``control/dmsn_command_filter.sv:271``    Waived
 77   command    ``control/dmsn_command.sv:255``           Killed
+78   regs       ``control/dmsn_regs.sv:343``              Killed
 ==== ========== ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
