@@ -164,13 +164,13 @@ Measured Figures
 
 The figures below were measured by ``make coverage`` within ``make ci`` in a
 clean clone on 8 cores. All 78 registered tests were built and run on
-Verilator from a random start, and ``dv/known_failing.txt`` names none. No
-model failed to build. Two test cases failed on bounds of their own that were
-one step too tight: ``top_registers`` (parity_registers) allowed one pass end
-too few in its window, and ``top_parity_figures_large`` (cache_scrub_passes)
-compared a sampled mean with no allowance for the sampling. Both bounds were
-corrected after the run, and the two cases then passed on the same Verilator
-models. The figures merge the coverage files of the 76 tests that passed.
+Verilator from a random start, and every test passed. ``dv/known_failing.txt``
+names none, and no model failed to build. In the run before it, two test
+cases had failed on bounds of their own that were one step too tight, after
+the scrubs began to start at INIT_DONE: ``top_registers`` (parity_registers)
+allowed one pass end too few in its window, and ``top_parity_figures_large``
+(cache_scrub_passes) compared a sampled mean with no allowance for the
+sampling. Both bounds were corrected before this run.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -202,6 +202,6 @@ in the figures rather than excluded. The exclusions removed 16 points: 10 in
 ``dmsn_collector.sv``, 1 in ``dmsn_tracker_entries.sv`` and 1 in
 ``dmsn_bloom_scrub.sv``.
 
-Built from scratch, the run took 2,267 s after the mutant and formal stages.
-The longest tests were the large-build parity figures (1,170 s) and the
-large-build rate match sweeps (881 s and 745 s), which are started first.
+Built from scratch, the run took 2,181 s after the mutant and formal stages.
+The longest tests were the large-build parity figures (1,066 s) and the
+large-build rate match sweeps, which are started first.

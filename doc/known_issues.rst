@@ -198,10 +198,10 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     ``make ci`` ran in 44 minutes in a clean clone
+Continuous integration time                     ``make ci`` ran in 42 minutes in a clean clone
                                                 on 8 cores, against the half-hour aim: lint
                                                 and elab under a minute, mutants beside formal
-                                                6 minutes, coverage 38 minutes. Coverage is
+                                                6 minutes, coverage 36 minutes. Coverage is
                                                 bound by the Verilator models, which spend
                                                 about 2 ms a cycle with coverage and
                                                 assertions on (about 70% of a top-level
@@ -209,7 +209,7 @@ Continuous integration time                     ``make ci`` ran in 44 minutes in
                                                 testbench found about 9% to gain on the
                                                 saturated figure runs, which was not applied.
                                                 The longest test, ``top_parity_figures_large``,
-                                                took 19 minutes. On a 2-core machine the run
+                                                took 18 minutes. On a 2-core machine the run
                                                 would take about three hours
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then

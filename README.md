@@ -122,8 +122,8 @@ workload at 20 seeds runs on both builds in packet and stream form
 rotation of both its classes (`top_rotation_layout`). The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
-`make ci` took 44 minutes in a clean clone on 8 cores (lint and elab under 1,
-mutants and formal 6, coverage 38), against an aim of half an hour (see the
+`make ci` took 42 minutes in a clean clone on 8 cores (lint and elab under 1,
+mutants and formal 6, coverage 36), against an aim of half an hour (see the
 known issues).
 
 | Target       | What it does                                                           |
@@ -148,13 +148,8 @@ The tools that run each step, with their versions, are listed in
 
 Every figure below was measured by the test named beside it, whose make
 target runs it on the simulator. The test figures are from the coverage run
-of `make ci` in a clean clone (the same tests on Verilator). In that run two
-test cases failed on bounds of their own that were one step too tight, both
-in the measurement and not in the block: `top_registers` (parity_registers)
-allowed one pass end too few in its window, and `top_parity_figures_large`
-(cache_scrub_passes) compared a sampled mean with no allowance for its
-sampling. Both bounds were corrected after the run and the two cases passed
-on the same Verilator models. Targets are those of the requirements.
+of `make ci` in a clean clone of this release (the same tests on Verilator),
+in which every test passed. Targets are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -193,8 +188,8 @@ on the same Verilator models. Targets are those of the requirements.
 | Engine cycles of an ADD after a flipped shadow word | <= 32 | 14 | `make test-top_parity` (shadow_flip_add_cost) |
 | Latency of a packet whose cached record fails data parity, DRAM at 200 cycles, other reads hit / one miss | <= 448 / 648 cycles | 257 / 258 | `make test-top_parity_cache` (data_flip_refetch, refetch_with_misses_latency) |
 | Filter array macro area, large build (register files of the filters) | at most a quarter above release 1.3 | 687,638 um2 against 556,174, +23.6% | `make synth` |
-| Line and branch coverage | >= 90% | 99.5% / 99.5%, merged from the 76 of 78 tests that passed (the other two above) | `make coverage` |
-| Cover points of the test plan hit | all | 177 of 177, same merge | `make coverage` |
+| Line and branch coverage | >= 90% | 99.5% / 99.5% | `make coverage` |
+| Cover points of the test plan hit | all | 177 of 177 | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 71 rows: 60 killed, 9 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Filter scrub: every word visited within 5 idle cycles a word, no set or repair writes data of a failed word | proved | visit bound proved at 4 words a segment (pdr) and at 8 (k-induction with two invariants), on the scrub harness and on a harness around the filter array itself, until a check fails or the scrub pauses; sources and written parity proved by induction at depth 4; 13 covers reached, among them a full pass and a pass after a pause | `make formal` |
