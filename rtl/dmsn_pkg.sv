@@ -23,7 +23,9 @@ package dmsn_pkg;
     int unsigned history_lines;
     int unsigned tags;
     int unsigned largest_packet;
+    int unsigned channels;
     int unsigned fills;
+    int unsigned channel_waits;
     int unsigned collector_depth;
     int unsigned held_lines;
     int unsigned held_descriptors;
@@ -46,7 +48,9 @@ package dmsn_pkg;
       history_lines   : 1024,
       tags            : 512,
       largest_packet  : 9216,
-      fills           : 32,
+      channels        : 2,
+      fills           : 64,
+      channel_waits   : 32,
       collector_depth : 64,
       held_lines      : 2048,
       held_descriptors: 256,
@@ -69,7 +73,9 @@ package dmsn_pkg;
       history_lines   : 512,
       tags            : 128,
       largest_packet  : 9216,
+      channels        : 1,
       fills           : 16,
+      channel_waits   : 8,
       collector_depth : 32,
       held_lines      : 1024,
       held_descriptors: 64,
@@ -92,7 +98,9 @@ package dmsn_pkg;
       history_lines   : 32,
       tags            : 16,
       largest_packet  : 1024,
+      channels        : 2,
       fills           : 4,
+      channel_waits   : 4,
       collector_depth : 16,
       held_lines      : 64,
       held_descriptors: 8,
@@ -146,8 +154,10 @@ package dmsn_pkg;
   localparam int TAGS = BUILD.tags;
   localparam int TAG_BITS = $clog2(TAGS);
   localparam int LARGEST_PACKET = BUILD.largest_packet;
+  localparam int CHANNELS = BUILD.channels;
   localparam int FILLS = BUILD.fills;
   localparam int FILL_BITS = $clog2(FILLS);
+  localparam int CHANNEL_WAITS = BUILD.channel_waits;
   localparam int COLLECTOR_DEPTH = BUILD.collector_depth;
   localparam int HELD_LINES = BUILD.held_lines;
   localparam int HELD_LINE_BITS = $clog2(HELD_LINES);
@@ -211,12 +221,14 @@ package dmsn_pkg;
 
   // Release read from VERSION
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd4;
+  localparam logic [7:0] RELEASE_MINOR = 8'd5;
 
   // AXI
   localparam int AXI_ADDR_BITS = 64;
   localparam int AXI_DATA_BITS = 256;
-  localparam int AXI_ID_BITS = 6;
+  // Channel 0 carries ring reads beside its fills, so it has one more ID bit
+  localparam int AXI_ID_BITS = 7;
+  localparam int AXI1_ID_BITS = 6;
   localparam int AXIL_ADDR_BITS = 12;
   localparam int AXIL_DATA_BITS = 32;
   localparam int RING_ID = (1 << AXI_ID_BITS) - 1;
@@ -265,6 +277,7 @@ package dmsn_pkg;
   typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [FP_BITS-1:0] fp_t;
   typedef logic [RECORD_BITS-1:0] record_t;
+  typedef logic [FILL_BITS-1:0] fill_id_t;
   typedef logic [SIG_BITS-1:0] sig_t;
   typedef logic [TRACKER_BITS-1:0] entry_t;
   typedef logic [REORDER_BITS-1:0] slot_index_t;
@@ -594,6 +607,7 @@ package dmsn_pkg;
     logic                      first_match_mode;
     logic                      engine_enable;
     logic [AXI_ADDR_BITS-1:0]  table_base;
+    logic [AXI_ADDR_BITS-1:0]  table_base1;
     logic [AXI_ADDR_BITS-1:0]  ring_base;
     logic [4:0]                ring_size_log2;
     logic [15:0]               ring_producer;
@@ -646,6 +660,11 @@ package dmsn_pkg;
     COUNT_CACHE_DATA_PARITY,
     COUNT_FILTER_SCRUBS,
     COUNT_CACHE_SCRUBS,
+    COUNT_DRAM_BEATS,
+    COUNT_DRAM1_READS,
+    COUNT_DRAM1_BEATS,
+    COUNT_DRAM1_ERRORS,
+    COUNT_CACHE_RETIRED,
     COUNTERS
   } counter_e;
 
@@ -698,5 +717,12 @@ package dmsn_pkg;
     parity_kind_e                    kind;
     logic [PARITY_LOCATION_BITS-1:0] location;
   } parity_event_t;
+
+  // Record cache ways retired after a repeated data failure, read from
+  // CACHE_RETIRED: the count and the {set, way} of the latest
+  typedef struct packed {
+    logic [15:0] count;
+    logic [15:0] line;
+  } cache_retired_t;
 
 endpackage
