@@ -11,9 +11,11 @@ CFLAGS  := -O2 -mcx16
 LDLIBS  := -lpthread
 TIMEOUT := 300
 
-MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 cache_parity key_rotation \
+MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 cache_parity \
+            cache_channels cache_channels_live cache_channels_stall key_rotation \
             reassembly reassembly_withhold3 reassembly_entries2
-SWITCHES := no_invalidate install_stale merge_completed skip_present stale_at_s0 \
+SWITCHES := no_invalidate install_stale no_merge_forward stale_at_s0 \
+            no_stale_at_start free_at_install allocate_past_parked shared_compare \
             no_flush no_claim single_family family_while_holds take_at_flush \
             clear_empty no_joins no_refuse_join no_reserve no_decision_wait \
             backward_context reader_not_quiet withhold_one retry_early retry_uncounted \
@@ -38,17 +40,35 @@ $(BUILD)/cache_pipeline_ways2.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
 	sed 's/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
 
-# One failing word at a time, lane 0 only and two lookup identities. The
-# liveness property is dropped, because its proof does not end within the
-# time limit.
+# Runs whose liveness proof does not end within the time limit drop it
+NO_LIVENESS := -e 's/^liveness "every lookup/-- &/' \
+               -e 's/^  !invalidate_valid & c.repair_count = 0/--/' \
+               -e 's/^  & forall i : id_t do !requests\[i\].valid endforall;/--/'
+
+# One failing word at a time, lane 0 only and two lookup identities
 PARITY := -e 's/^  FAULTS   : 0;/  FAULTS   : 1;/' -e 's/^  REQUESTS : 3;/  REQUESTS : 2;/' \
-          -e 's/^  LANES    : 2;/  LANES    : 1;/' \
-          -e 's/^liveness/-- liveness/' -e 's/^  !invalidate_valid & c.repair_count = 0/--/' \
-          -e 's/^  & forall i : id_t do !requests\[i\].valid endforall;/--/'
+          -e 's/^  LANES    : 2;/  LANES    : 1;/' $(NO_LIVENESS)
+
+# Two channels: records 0 and 2 on channel 0, record 1 on channel 1
+CHANNELS2 := -e 's/^  RECORDS  : 2;/  RECORDS  : 3;/' -e 's/^  CHANNELS : 1;/  CHANNELS : 2;/'
+UPDATED1  := -e 's/^  UPDATED  : 2;/  UPDATED  : 1;/'
+CHANNEL_SWITCH := $(CHANNELS2) $(UPDATED1) $(NO_LIVENESS)
 
 $(BUILD)/cache_parity.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
 	sed $(PARITY) $< > $@
+
+$(BUILD)/cache_channels.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(CHANNELS2) $(NO_LIVENESS) $< > $@
+
+$(BUILD)/cache_channels_live.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(CHANNELS2) $(UPDATED1) $< > $@
+
+$(BUILD)/cache_channels_stall.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(CHANNELS2) $(UPDATED1) $(NO_LIVENESS) -e 's/^  STALL         : false;/  STALL         : true;/' $< > $@
 
 $(BUILD)/key_rotation.m: key_rotation.m
 	@mkdir -p $(BUILD)
@@ -62,37 +82,55 @@ $(BUILD)/switch_install_stale.m: update_protocol.m
 	@mkdir -p $(BUILD)
 	sed 's/^  INSTALL_STALE : false;/  INSTALL_STALE : true;/' $< > $@
 
-$(BUILD)/switch_merge_completed.m: cache_pipeline.m
+$(BUILD)/switch_no_merge_forward.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed 's/^  MERGE_COMPLETED : false;/  MERGE_COMPLETED : true;/' $< > $@
+	sed $(CHANNEL_SWITCH) -e 's/^  NO_MERGE_FORWARD     : false;/  NO_MERGE_FORWARD     : true;/' $< > $@
 
+$(BUILD)/switch_no_stale_at_start.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(CHANNEL_SWITCH) -e 's/^  NO_STALE_AT_START    : false;/  NO_STALE_AT_START    : true;/' $< > $@
+
+$(BUILD)/switch_free_at_install.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(CHANNEL_SWITCH) -e 's/^  FREE_AT_INSTALL      : false;/  FREE_AT_INSTALL      : true;/' $< > $@
+
+$(BUILD)/switch_allocate_past_parked.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(CHANNEL_SWITCH) -e 's/^  ALLOCATE_PAST_PARKED : false;/  ALLOCATE_PAST_PARKED : true;/' $< > $@
+
+$(BUILD)/switch_shared_compare.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed $(CHANNEL_SWITCH) -e 's/^  SHARED_COMPARE       : false;/  SHARED_COMPARE       : true;/' $< > $@
+
+# Since release 1.5 no two installable fills of a record exist at once, so
+# this switch finds no error. It is kept out of SWITCHES.
 $(BUILD)/switch_skip_present.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed 's/^  SKIP_PRESENT    : false;/  SKIP_PRESENT    : true;/; s/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
+	sed 's/^  SKIP_PRESENT         : false;/  SKIP_PRESENT         : true;/; s/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
 
 $(BUILD)/switch_stale_at_s0.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed 's/^  STALE_AT_S0     : false;/  STALE_AT_S0     : true;/' $< > $@
+	sed 's/^  STALE_AT_S0          : false;/  STALE_AT_S0          : true;/' $< > $@
 
 $(BUILD)/switch_retry_early.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed $(PARITY) -e 's/^  RETRY_EARLY     : false;/  RETRY_EARLY     : true;/' $< > $@
+	sed $(PARITY) -e 's/^  RETRY_EARLY          : false;/  RETRY_EARLY          : true;/' $< > $@
 
 $(BUILD)/switch_retry_uncounted.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed $(PARITY) -e 's/^  RETRY_UNCOUNTED : false;/  RETRY_UNCOUNTED : true;/; s/^  REQUESTS : 2;/  REQUESTS : 3;/' $< > $@
+	sed $(PARITY) -e 's/^  RETRY_UNCOUNTED      : false;/  RETRY_UNCOUNTED      : true;/; s/^  REQUESTS : 2;/  REQUESTS : 3;/' $< > $@
 
 $(BUILD)/switch_tag_unchecked.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed $(PARITY) -e 's/^  TAG_UNCHECKED   : false;/  TAG_UNCHECKED   : true;/' $< > $@
+	sed $(PARITY) -e 's/^  TAG_UNCHECKED        : false;/  TAG_UNCHECKED        : true;/' $< > $@
 
 $(BUILD)/switch_scrub_busy.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed $(PARITY) -e 's/^  SCRUB_BUSY      : false;/  SCRUB_BUSY      : true;/; s/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
+	sed $(PARITY) -e 's/^  SCRUB_BUSY           : false;/  SCRUB_BUSY           : true;/; s/^  WAYS     : 1;/  WAYS     : 2;/' $< > $@
 
 $(BUILD)/switch_no_stale_mark.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
-	sed $(PARITY) -e 's/^  NO_STALE_MARK   : false;/  NO_STALE_MARK   : true;/' $< > $@
+	sed $(PARITY) -e 's/^  NO_STALE_MARK        : false;/  NO_STALE_MARK        : true;/' $< > $@
 
 $(BUILD)/switch_no_flush.m: key_rotation.m
 	@mkdir -p $(BUILD)
@@ -161,8 +199,11 @@ $(BUILD)/switch_withhold_one.m: reassembly.m
 # ----------------------------------------------------------------------------
 # Generate, compile, run
 # ----------------------------------------------------------------------------
+# A stalled channel leaves states whose only cycle changes nothing
+$(BUILD)/cache_channels_stall.c: RUMUR_FLAGS := --deadlock-detection stuck
+
 $(BUILD)/%.c: $(BUILD)/%.m
-	$(RUMUR) --output $@ $<
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
 $(BUILD)/%.bin: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)

@@ -3,10 +3,11 @@
 -- ============================================================================
 
 -- One rule is one clock cycle. Stage s0 arbitrates between the replay
--- engine, the invalidations, a retried lookup, a new lookup pair and the
--- scrub, and stage s1 carries out exactly one of them on the tags, the fill
--- table and the waiting lists. A hit on a good word is answered in s1. A
--- read of a failing word reaches s2, where its parity check acts.
+-- engine, the invalidations, a retried lookup, a wait-list re-entry, a new
+-- lookup pair and the scrub, and stage s1 carries out exactly one of them
+-- on the tags, the fill tables and the waiting lists. A hit on a good word
+-- is answered in s1. A read of a failing word reaches s2, where its parity
+-- check acts.
 
 -- ============================================================================
 -- Sizes
@@ -15,29 +16,42 @@
 const
   RECORDS  : 2;
   WAYS     : 1;
-  FILLS    : 2;
+  CHANNELS : 1;
+  FILLS    : 1;
+  CHANNEL_WAITS : 2;
   WAITS    : 3;
   REQUESTS : 3;
   VERSIONS : 1;
+  UPDATED  : 2;
   FAULTS   : 0;
   LANES    : 2;
   REPAIRS  : 3;
   FAULTY_COPIES : 2;
   TAG_FAULTS    : true;
+  STALL         : false;
+
+  -- Record r lives in channel r mod CHANNELS, and a fill entry keeps only
+  -- the record's index within its channel
+  LOCALS     : (RECORDS + CHANNELS - 1) / CHANNELS;
+  COMPLETIONS : CHANNELS * FILLS;
 
   -- Failure choices of the cycle rule, none without failures
   FLIP_CHOICES  : FAULTS > 0 ? 3 : 0;
   FLIP_WAYS     : FAULTS > 0 ? WAYS : 1;
 
   -- Design switches, each false in the design as built
-  MERGE_COMPLETED : false;  -- let a lookup join a fill that has returned
-  SKIP_PRESENT    : false;  -- install without checking the set first
-  STALE_AT_S0     : false;  -- replay reads the stale bit a cycle early
-  RETRY_EARLY     : false;  -- a retry goes ahead of its invalidation
-  RETRY_UNCOUNTED : false;  -- a retry enters without the free-entry check
-  TAG_UNCHECKED   : false;  -- a lookup hits a way whose tag fails parity
-  SCRUB_BUSY      : false;  -- the scrub also reads in lookup cycles
-  NO_STALE_MARK   : false;  -- a parity invalidation leaves fills unmarked
+  NO_MERGE_FORWARD     : false;  -- a merge at install start is left off the walk
+  SKIP_PRESENT         : false;  -- install without checking the set first
+  STALE_AT_S0          : false;  -- replay reads the stale bit a cycle early
+  NO_STALE_AT_START    : false;  -- an invalidation at install start leaves the fill unmarked
+  FREE_AT_INSTALL      : false;  -- a fill entry is released when its replay is taken
+  ALLOCATE_PAST_PARKED : false;  -- a new lookup allocates while lookups are parked
+  SHARED_COMPARE       : false;  -- a lane compares against every channel's fills
+  RETRY_EARLY          : false;  -- a retry goes ahead of its invalidation
+  RETRY_UNCOUNTED      : false;  -- a retry enters without the wait-list room check
+  TAG_UNCHECKED        : false;  -- a lookup hits a way whose tag fails parity
+  SCRUB_BUSY           : false;  -- the scrub also reads in lookup cycles
+  NO_STALE_MARK        : false;  -- a parity invalidation leaves fills unmarked
 
   -- Without failures a scrub read changes nothing, so the pointer is held
   -- to keep it out of the state
@@ -45,14 +59,20 @@ const
 
 type
   record_t  : 0..RECORDS-1;
+  local_t   : 0..LOCALS-1;
   way_t     : 0..WAYS-1;
+  channel_t : 0..CHANNELS-1;
   fill_t    : 0..FILLS-1;
   id_t      : 0..REQUESTS-1;
   lane_t    : 0..1;
   version_t : 0..VERSIONS;
   pool_t    : 0..WAITS;
   queue_t   : 0..WAITS-1;
+  park_count_t   : 0..CHANNEL_WAITS;
+  park_slot_t    : 0..CHANNEL_WAITS-1;
   fill_count_t   : 0..FILLS;
+  done_count_t   : 0..COMPLETIONS;
+  done_slot_t    : 0..COMPLETIONS-1;
   repair_t       : 0..REPAIRS-1;
   repair_count_t : 0..REPAIRS;
 
@@ -76,20 +96,35 @@ type
     id      : id_t;
     rec     : record_t;
     retried : boolean;
+    reentry : boolean;
   end;
 
   fill_state_t : record
     valid     : boolean;
-    rec       : record_t;
+    local     : local_t;
     stale     : boolean;
-    issued    : boolean;
     returned  : boolean;
     started   : boolean;
     failed    : boolean;
-    issue_version : version_t;
+    alloc_version : version_t;
     version   : version_t;
     count     : pool_t;
     waiting   : array[queue_t] of id_t;
+  end;
+
+  parked_t : record
+    id      : id_t;
+    retried : boolean;
+  end;
+
+  wait_list_t : record
+    count : park_count_t;
+    entry : array[park_slot_t] of parked_t;
+  end;
+
+  completion_t : record
+    channel : channel_t;
+    fill    : fill_t;
   end;
 
   s1_t : record
@@ -97,6 +132,7 @@ type
     lane    : array[lane_t] of lane_state_t;
     rec     : record_t;
     parity  : boolean;
+    channel : channel_t;
     fill    : fill_t;
     id      : id_t;
     first   : boolean;
@@ -136,13 +172,20 @@ type
     id    : id_t;
   end;
 
+  -- The owned flags are ghost state: a fill ID is owned from its
+  -- allocation until the last replay step of its fill
   cache_t : record
     line         : array[way_t] of line_t;
     lru          : way_t;
-    fill         : array[fill_t] of fill_state_t;
+    fill         : array[channel_t] of array[fill_t] of fill_state_t;
+    owned        : array[channel_t] of array[fill_t] of boolean;
+    park         : array[channel_t] of wait_list_t;
+    turn         : channel_t;
+    done         : array[done_slot_t] of completion_t;
+    done_count   : done_count_t;
     pool_used    : pool_t;
     walking      : boolean;
-    current      : fill_t;
+    current      : completion_t;
     scrub        : way_t;
     repair       : array[repair_t] of repair_entry_t;
     repair_count : repair_count_t;
@@ -162,10 +205,26 @@ var
   invalidate_record  : record_t;
   done_version       : array[record_t] of version_t;
   requests           : array[id_t] of request_state_t;
+  stalled            : boolean;
 
 -- ============================================================================
 -- Helpers
 -- ============================================================================
+
+function channel_of(r : record_t) : channel_t;
+begin
+  return r % CHANNELS;
+end;
+
+function local_of(r : record_t) : local_t;
+begin
+  return r / CHANNELS;
+end;
+
+function record_of(ch : channel_t; l : local_t) : record_t;
+begin
+  return l * CHANNELS + ch;
+end;
 
 procedure respond(id : id_t; r : record_t; failed : boolean; v : version_t;
                   bad : boolean);
@@ -186,12 +245,12 @@ begin
   requests[id].valid := false;
 end;
 
-function free_fills() : fill_count_t;
+function free_fills(ch : channel_t) : fill_count_t;
 var n : fill_count_t;
 begin
   n := 0;
   for f : fill_t do
-    if !c.fill[f].valid then
+    if !c.fill[ch][f].valid then
       n := n + 1;
     endif;
   endfor;
@@ -212,9 +271,47 @@ begin
   return n;
 end;
 
-function outstanding(f : fill_t) : boolean;
+-- Lanes in s1 that could park on a channel, and the re-entries among them
+function s1_lanes_on(ch : channel_t; reentries_only : boolean) : 0..2;
+var n : 0..2;
 begin
-  return c.fill[f].valid & c.fill[f].issued & !c.fill[f].returned;
+  n := 0;
+  if c.s1.op = OP_LOOKUP then
+    for l : lane_t do
+      if c.s1.lane[l].valid & channel_of(c.s1.lane[l].rec) = ch
+         & (c.s1.lane[l].reentry | !reentries_only) then
+        n := n + 1;
+      endif;
+    endfor;
+  endif;
+  return n;
+end;
+
+function wait_room(ch : channel_t; lanes : 0..2) : boolean;
+begin
+  return c.park[ch].count + s1_lanes_on(ch, false) + lanes <= CHANNEL_WAITS;
+end;
+
+function returnable(ch : 0..1; f : 0..FILLS) : boolean;
+begin
+  if f = 0 then
+    return true;
+  endif;
+  if ch >= CHANNELS then
+    return false;
+  endif;
+  return c.fill[ch][f - 1].valid & !c.fill[ch][f - 1].returned;
+end;
+
+-- Data read at the R beat may differ from the data held at allocation only
+-- when the record was written in between
+function early_differs(ch : 0..1; f : 0..FILLS) : boolean;
+begin
+  if f = 0 | ch >= CHANNELS then
+    return false;
+  endif;
+  return c.fill[ch][f - 1].alloc_version
+         != dram[record_of(ch, c.fill[ch][f - 1].local)];
 end;
 
 function failing_words() : 0..3 * WAYS;
@@ -227,6 +324,45 @@ begin
       for p : lane_t do
         if c.line[w].data_bad[p] then n := n + 1; endif;
       endfor;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- Places that hold an outstanding lookup: lanes of s1 and s2, a replay step
+-- in s1, the fill lists, the wait lists and the repair retries
+function places(id : id_t) : 0..7;
+var n : 0..7;
+begin
+  n := 0;
+  if c.s1.op = OP_LOOKUP then
+    for l : lane_t do
+      if c.s1.lane[l].valid & c.s1.lane[l].id = id & n < 7 then n := n + 1; endif;
+    endfor;
+  endif;
+  if c.s1.op = OP_REPLAY & c.s1.id = id & n < 7 then n := n + 1; endif;
+  if c.s2.op = OP_LOOKUP then
+    for l : lane_t do
+      if c.s2.lane[l].valid & c.s2.lane[l].id = id & n < 7 then n := n + 1; endif;
+    endfor;
+  endif;
+  for ch : channel_t do
+    for f : fill_t do
+      if c.owned[ch][f] then
+        for i : queue_t do
+          if i < c.fill[ch][f].count & c.fill[ch][f].waiting[i] = id & n < 7 then
+            n := n + 1;
+          endif;
+        endfor;
+      endif;
+    endfor;
+    for i : park_slot_t do
+      if i < c.park[ch].count & c.park[ch].entry[i].id = id & n < 7 then n := n + 1; endif;
+    endfor;
+  endfor;
+  for i : repair_t do
+    if i < c.repair_count & c.repair[i].retry & c.repair[i].id = id & n < 7 then
+      n := n + 1;
     endif;
   endfor;
   return n;
@@ -328,18 +464,20 @@ end;
 -- Clock
 -- ============================================================================
 
--- Inputs for the cycle: lanes (0 none, 1 + record), an R completion
--- (0 none, 1 + fill), its error flag and whether DRAM returned the data it
--- held at the AR handshake or at the R beat, AR ready, and a failure met
--- by a read in this cycle (0 none, else tag, copy 0 or copy 1, and its way).
-ruleset lane0 : 0..RECORDS; lane1 : 0..RECORDS; r_fill : 0..FILLS;
-        r_failed : boolean; r_early : boolean; ar_ready : boolean;
+-- Inputs for the cycle: lanes (0 none, 1 + record), the last R beat of a
+-- fill on each channel (0 none, 1 + fill), the channel whose beat carries
+-- an error (0 none, 1 + channel), whether DRAM returned the data it held
+-- at the allocation or at the R beat, and a failure met by a read in this
+-- cycle (0 none, else tag, copy 0 or copy 1, and its way).
+ruleset lane0 : 0..RECORDS; lane1 : 0..RECORDS;
+        r_fill0 : 0..FILLS; r_fill1 : 0..FILLS; r_error : 0..2; r_early : boolean;
         flip_choice : 0..FLIP_CHOICES; flip_way : 0..FLIP_WAYS-1 do
 rule "cycle"
   (lane0 != 0 | lane1 = 0)
   & (lane1 = 0 | LANES = 2)
-  & (r_fill != 0 | (!r_failed & !r_early))
-  & (r_fill = 0 | outstanding(r_fill - 1))
+  & returnable(0, r_fill0) & returnable(1, r_fill1) & (r_fill0 = 0 | !stalled)
+  & (r_error = 0 | r_error = 1 & r_fill0 != 0 | r_error = 2 & r_fill1 != 0)
+  & (!r_early | early_differs(0, r_fill0) | early_differs(1, r_fill1))
   & (flip_choice = 0 | flip_applies(flip_of(flip_choice), flip_way, lane0 = 0))
 ==>
 var n : cache_t;
@@ -351,19 +489,33 @@ var found : boolean;
 var present : boolean;
 var victim : way_t;
 var new_fill : array[lane_t] of boolean;
+var fill_channel : array[lane_t] of channel_t;
 var fill_of : array[lane_t] of fill_t;
+var lane_channel : channel_t;
+var lane_local : local_t;
 var lanes_new : 0..2;
+var lanes_new_on : array[channel_t] of 0..2;
 var replay_wants : boolean;
-var current : fill_t;
+var take : completion_t;
+var take_first : boolean;
+var released : boolean;
 var stale : boolean;
 var id_ok : boolean;
 var assigned : boolean;
 var read_way : way_t;
 var room : boolean;
+var cap_ok : boolean;
 var repair_wants : boolean;
 var retry_ready : boolean;
+var reentry_wants : array[channel_t] of boolean;
+var reentry_channel : channel_t;
+var reentry_found : boolean;
+var parked : parked_t;
 var any_hit : boolean;
 var flipped : boolean;
+var r_fill : 0..FILLS;
+var rec : record_t;
+var remaining : pool_t;
 begin
   -- A failure is drawn when a read first meets it, in the cycle of that
   -- read, so that lines with an unread failure do not multiply the states
@@ -387,6 +539,18 @@ begin
   endif;
 
   n := c;
+
+  -- The replay engine's pick is needed by s1 in the same cycle: the walk
+  -- in progress, else the head of the completion queue
+  replay_wants := c.walking | c.done_count > 0;
+  take_first := !c.walking & c.done_count > 0;
+  if c.walking then
+    take := c.current;
+  elsif c.done_count > 0 then
+    take := c.done[0];
+  else
+    undefine take;
+  endif;
 
   -- --------------------------------------------------------------------------
   -- s2: data parity of hits and scrub reads
@@ -477,47 +641,93 @@ begin
             endif;
           endif;
         endfor;
+
         if !hit then
+          lane_channel := channel_of(c.s1.lane[l].rec);
+          lane_local := local_of(c.s1.lane[l].rec);
           found := false;
-          -- Lane 1 may join the fill that lane 0 opened in this cycle
+
+          -- Lane 1 joins the fill that lane 0 opened in this cycle
           if l = 1 & c.s1.lane[0].valid & new_fill[0]
              & c.s1.lane[0].rec = c.s1.lane[1].rec then
             found := true;
+            fill_channel[1] := fill_channel[0];
             fill_of[1] := fill_of[0];
           endif;
-          for f : fill_t do
-            if !found & c.fill[f].valid & c.fill[f].rec = c.s1.lane[l].rec
-               & !c.fill[f].stale & (!c.fill[f].returned | MERGE_COMPLETED) then
-              found := true;
-              fill_of[l] := f;
-            endif;
-          endfor;
-          if !found then
+
+          -- Merge: valid, not stale and replay not yet taken. A fill whose
+          -- replay is taken at s0 in this cycle still merges (forwarding).
+          for ch : channel_t do
             for f : fill_t do
-              if !found & !n.fill[f].valid then
+              released := FREE_AT_INSTALL & take_first
+                          & take.channel = ch & take.fill = f;
+              if !found & (ch = lane_channel | SHARED_COMPARE)
+                 & c.fill[ch][f].valid & !released
+                 & c.fill[ch][f].local = lane_local
+                 & !c.fill[ch][f].stale & !c.fill[ch][f].started then
                 found := true;
+                fill_channel[l] := ch;
                 fill_of[l] := f;
-                new_fill[l] := true;
-                n.fill[f].valid := true;
-                n.fill[f].rec := c.s1.lane[l].rec;
-                n.fill[f].stale := false;
-                n.fill[f].issued := false;
-                n.fill[f].returned := false;
-                n.fill[f].started := false;
-                n.fill[f].failed := false;
-                n.fill[f].count := 0;
               endif;
             endfor;
-            if !found then
-              error "miss with no free fill entry";
+          endfor;
+          if found & fill_channel[l] != lane_channel then
+            error "lookup joined a fill of the other channel";
+          endif;
+
+          -- Allocate: a free entry of the lane's channel, while nothing is
+          -- parked on it or when the lookup re-enters from its wait list
+          if !found & (n.park[lane_channel].count = 0 | c.s1.lane[l].reentry
+                       | ALLOCATE_PAST_PARKED) then
+            for f : fill_t do
+              released := FREE_AT_INSTALL & take_first
+                          & take.channel = lane_channel & take.fill = f;
+              if !found & (!c.fill[lane_channel][f].valid | released)
+                 & !(l = 1 & new_fill[0] & fill_channel[0] = lane_channel
+                     & fill_of[0] = f) then
+                if c.owned[lane_channel][f] then
+                  error "fill ID taken while its fill is still replayed";
+                endif;
+                found := true;
+                fill_channel[l] := lane_channel;
+                fill_of[l] := f;
+                new_fill[l] := true;
+                n.owned[lane_channel][f] := true;
+                clear_fill(n.fill[lane_channel][f]);
+                n.fill[lane_channel][f].valid := true;
+                n.fill[lane_channel][f].local := lane_local;
+                n.fill[lane_channel][f].stale := false;
+                n.fill[lane_channel][f].returned := false;
+                n.fill[lane_channel][f].started := false;
+                n.fill[lane_channel][f].failed := false;
+                n.fill[lane_channel][f].alloc_version := dram[c.s1.lane[l].rec];
+                n.fill[lane_channel][f].count := 0;
+              endif;
+            endfor;
+          endif;
+
+          if found then
+            if n.pool_used = WAITS
+               | n.fill[fill_channel[l]][fill_of[l]].count = WAITS then
+              error "miss with no free waiting entry";
             endif;
+            n.fill[fill_channel[l]][fill_of[l]].waiting[n.fill[fill_channel[l]][fill_of[l]].count]
+              := c.s1.lane[l].id;
+            n.fill[fill_channel[l]][fill_of[l]].count
+              := n.fill[fill_channel[l]][fill_of[l]].count + 1;
+            n.pool_used := n.pool_used + 1;
+          elsif c.s1.lane[l].reentry then
+            error "re-entered lookup finds no free fill entry";
+          else
+            -- Park at the tail of the channel's wait list
+            if n.park[lane_channel].count = CHANNEL_WAITS then
+              error "wait list overflow";
+            endif;
+            n.park[lane_channel].entry[n.park[lane_channel].count].id := c.s1.lane[l].id;
+            n.park[lane_channel].entry[n.park[lane_channel].count].retried
+              := c.s1.lane[l].retried;
+            n.park[lane_channel].count := n.park[lane_channel].count + 1;
           endif;
-          if n.pool_used = WAITS | n.fill[fill_of[l]].count = WAITS then
-            error "miss with no free waiting entry";
-          endif;
-          n.fill[fill_of[l]].waiting[n.fill[fill_of[l]].count] := c.s1.lane[l].id;
-          n.fill[fill_of[l]].count := n.fill[fill_of[l]].count + 1;
-          n.pool_used := n.pool_used + 1;
         endif;
       endif;
     endfor;
@@ -532,10 +742,15 @@ begin
       endif;
     endfor;
     if !c.s1.parity | !NO_STALE_MARK then
-      for f : fill_t do
-        if c.fill[f].valid & c.fill[f].rec = c.s1.rec then
-          n.fill[f].stale := true;
-        endif;
+      for ch : channel_t do
+        for f : fill_t do
+          released := (FREE_AT_INSTALL | NO_STALE_AT_START) & take_first
+                      & take.channel = ch & take.fill = f;
+          if c.fill[ch][f].valid & !released
+             & record_of(ch, c.fill[ch][f].local) = c.s1.rec then
+            n.fill[ch][f].stale := true;
+          endif;
+        endfor;
       endfor;
     endif;
     if !c.s1.parity then
@@ -546,15 +761,16 @@ begin
     endif;
 
   elsif c.s1.op = OP_REPLAY then
+    rec := record_of(c.s1.channel, c.fill[c.s1.channel][c.s1.fill].local);
     if STALE_AT_S0 then
       stale := c.s1.stale;
     else
-      stale := c.fill[c.s1.fill].stale;
+      stale := c.fill[c.s1.channel][c.s1.fill].stale;
     endif;
-    if c.s1.first & !stale & !c.fill[c.s1.fill].failed then
+    if c.s1.first & !stale & !c.fill[c.s1.channel][c.s1.fill].failed then
       present := false;
       for w : way_t do
-        if c.line[w].valid & !c.line[w].tag_bad & c.line[w].tag = c.fill[c.s1.fill].rec then
+        if c.line[w].valid & !c.line[w].tag_bad & c.line[w].tag = rec then
           present := true;
         endif;
       endfor;
@@ -567,9 +783,9 @@ begin
         endfor;
         clear_line(n.line[victim]);
         n.line[victim].valid := true;
-        n.line[victim].tag := c.fill[c.s1.fill].rec;
-        n.line[victim].rec := c.fill[c.s1.fill].rec;
-        n.line[victim].version := c.fill[c.s1.fill].version;
+        n.line[victim].tag := rec;
+        n.line[victim].rec := rec;
+        n.line[victim].version := c.fill[c.s1.channel][c.s1.fill].version;
         n.line[victim].tag_bad := false;
         n.line[victim].data_bad[0] := false;
         n.line[victim].data_bad[1] := false;
@@ -577,10 +793,14 @@ begin
         n.lru := victim;
       endif;
     endif;
-    respond(c.s1.id, c.fill[c.s1.fill].rec, c.fill[c.s1.fill].failed,
-            c.fill[c.s1.fill].version, false);
+    respond(c.s1.id, rec, c.fill[c.s1.channel][c.s1.fill].failed,
+            c.fill[c.s1.channel][c.s1.fill].version, false);
     if c.s1.last then
-      clear_fill(n.fill[c.s1.fill]);
+      if c.fill[c.s1.channel][c.s1.fill].count != 0 then
+        error "fill entry freed with lookups on its list";
+      endif;
+      clear_fill(n.fill[c.s1.channel][c.s1.fill]);
+      n.owned[c.s1.channel][c.s1.fill] := false;
     endif;
 
   elsif c.s1.op = OP_SCRUB then
@@ -597,50 +817,96 @@ begin
   -- s0
   -- --------------------------------------------------------------------------
 
-  -- Returned fills are replayed lowest index first
-  replay_wants := c.walking;
-  found := false;
-  if c.walking then
-    current := c.current;
-  else
-    for f : fill_t do
-      if !found & c.fill[f].valid & c.fill[f].returned & !c.fill[f].started then
-        found := true;
-        current := f;
-      endif;
-    endfor;
-    replay_wants := found;
-  endif;
   lanes_new := 0;
-  if lane0 != 0 then lanes_new := lanes_new + 1; endif;
-  if lane1 != 0 then lanes_new := lanes_new + 1; endif;
+  for ch : channel_t do
+    lanes_new_on[ch] := 0;
+  endfor;
+  if lane0 != 0 then
+    lanes_new := lanes_new + 1;
+    lanes_new_on[channel_of(lane0 - 1)] := lanes_new_on[channel_of(lane0 - 1)] + 1;
+  endif;
+  if lane1 != 0 then
+    lanes_new := lanes_new + 1;
+    lanes_new_on[channel_of(lane1 - 1)] := lanes_new_on[channel_of(lane1 - 1)] + 1;
+  endif;
 
   -- A queued repair holds back new lookups, so that its retry enters ahead
   -- of them
   repair_wants := c.repair_count > 0 & (!c.invalidated | RETRY_EARLY);
   retry_ready := c.repair_count > 0 & c.repair[0].retry & (c.invalidated | RETRY_EARLY);
-  room := free_fills() >= s1_lanes() + 1 & WAITS - c.pool_used >= s1_lanes() + 1;
+  room := WAITS - c.pool_used >= s1_lanes() + 1;
+  if c.repair_count > 0 then
+    room := room & wait_room(channel_of(c.repair[0].rec), 1);
+  endif;
+
+  -- A channel re-enters its head while it has a free entry that no
+  -- re-entry in s1 has claimed, and the two channels alternate
+  reentry_found := false;
+  for ch : channel_t do
+    reentry_wants[ch] := c.park[ch].count > 0
+                         & free_fills(ch) > s1_lanes_on(ch, true)
+                         & WAITS - c.pool_used >= s1_lanes() + 1;
+  endfor;
+  if reentry_wants[c.turn] then
+    reentry_found := true;
+    reentry_channel := c.turn;
+  else
+    for ch : channel_t do
+      if !reentry_found & reentry_wants[ch] then
+        reentry_found := true;
+        reentry_channel := ch;
+      endif;
+    endfor;
+  endif;
+
+  cap_ok := true;
+  for ch : channel_t do
+    if !wait_room(ch, lanes_new_on[ch]) then
+      cap_ok := false;
+    endif;
+  endfor;
 
   clear_s1(n.s1);
   if replay_wants then
-    n.fill[current].started := true;
+    -- The list is read after s1's merge, so a lookup that merged onto the
+    -- fill in this cycle is served by the walk
+    if take_first then
+      for i : done_slot_t do
+        if i + 1 < c.done_count then
+          n.done[i] := c.done[i + 1];
+        endif;
+      endfor;
+      n.done_count := c.done_count - 1;
+      undefine n.done[n.done_count];
+      if FREE_AT_INSTALL then
+        n.fill[take.channel][take.fill].valid := false;
+      endif;
+    endif;
+    n.fill[take.channel][take.fill].started := true;
+    remaining := n.fill[take.channel][take.fill].count;
     n.s1.op := OP_REPLAY;
-    n.s1.fill := current;
-    n.s1.id := c.fill[current].waiting[0];
-    n.s1.first := !c.walking;
-    n.s1.last := c.fill[current].count = 1;
-    n.s1.stale := c.fill[current].stale;
+    n.s1.channel := take.channel;
+    n.s1.fill := take.fill;
+    n.s1.id := n.fill[take.channel][take.fill].waiting[0];
+    n.s1.first := take_first;
+    if NO_MERGE_FORWARD then
+      n.s1.last := c.fill[take.channel][take.fill].count = 1;
+    else
+      n.s1.last := remaining = 1;
+    endif;
+    n.s1.stale := c.fill[take.channel][take.fill].stale;
     for i : queue_t do
-      if i + 1 < c.fill[current].count then
-        n.fill[current].waiting[i] := c.fill[current].waiting[i + 1];
+      if i + 1 < remaining then
+        n.fill[take.channel][take.fill].waiting[i]
+          := n.fill[take.channel][take.fill].waiting[i + 1];
       endif;
     endfor;
-    n.fill[current].count := c.fill[current].count - 1;
-    undefine n.fill[current].waiting[n.fill[current].count];
+    n.fill[take.channel][take.fill].count := remaining - 1;
+    undefine n.fill[take.channel][take.fill].waiting[remaining - 1];
     n.pool_used := n.pool_used - 1;
     n.walking := !n.s1.last;
     if n.walking then
-      n.current := current;
+      n.current := take;
     else
       undefine n.current;
     endif;
@@ -651,6 +917,7 @@ begin
     n.s1.lane[0].id := c.repair[0].id;
     n.s1.lane[0].rec := c.repair[0].rec;
     n.s1.lane[0].retried := true;
+    n.s1.lane[0].reentry := false;
     n.s1.lane[1].valid := false;
     pop_repair(n);
 
@@ -676,11 +943,31 @@ begin
     n.s1.lane[0].id := c.repair[0].id;
     n.s1.lane[0].rec := c.repair[0].rec;
     n.s1.lane[0].retried := true;
+    n.s1.lane[0].reentry := false;
     n.s1.lane[1].valid := false;
     pop_repair(n);
 
-  elsif lanes_new > 0 & c.repair_count = 0
-        & free_fills() >= s1_lanes() + lanes_new
+  elsif reentry_found then
+    -- Re-entries enter on lane 0
+    -- The list is read after s1's pushes of this cycle
+    parked := n.park[reentry_channel].entry[0];
+    for i : park_slot_t do
+      if i + 1 < n.park[reentry_channel].count then
+        n.park[reentry_channel].entry[i] := n.park[reentry_channel].entry[i + 1];
+      endif;
+    endfor;
+    n.park[reentry_channel].count := n.park[reentry_channel].count - 1;
+    undefine n.park[reentry_channel].entry[n.park[reentry_channel].count];
+    n.turn := (reentry_channel + 1) % CHANNELS;
+    n.s1.op := OP_LOOKUP;
+    n.s1.lane[0].valid := true;
+    n.s1.lane[0].id := parked.id;
+    n.s1.lane[0].rec := requests[parked.id].rec;
+    n.s1.lane[0].retried := parked.retried;
+    n.s1.lane[0].reentry := true;
+    n.s1.lane[1].valid := false;
+
+  elsif lanes_new > 0 & c.repair_count = 0 & cap_ok
         & WAITS - c.pool_used >= s1_lanes() + lanes_new then
     -- Pick free request identities for the lanes
     id_ok := true;
@@ -709,6 +996,7 @@ begin
             n.s1.lane[l].rec := lane1 - 1;
           endif;
           n.s1.lane[l].retried := false;
+          n.s1.lane[l].reentry := false;
           requests[ids[l]].valid := true;
           requests[ids[l]].rec := n.s1.lane[l].rec;
           requests[ids[l]].min_version := done_version[n.s1.lane[l].rec];
@@ -743,29 +1031,28 @@ begin
   endif;
 
   -- --------------------------------------------------------------------------
-  -- AR and R
+  -- R: last beats join the completion queue, channel 0 first
   -- --------------------------------------------------------------------------
 
-  if ar_ready then
-    found := false;
-    for f : fill_t do
-      if !found & c.fill[f].valid & !c.fill[f].issued then
-        found := true;
-        n.fill[f].issued := true;
-        n.fill[f].issue_version := dram[c.fill[f].rec];
+  for ch : channel_t do
+    if ch = 0 then r_fill := r_fill0; else r_fill := r_fill1; endif;
+    if r_fill != 0 then
+      rec := record_of(ch, c.fill[ch][r_fill - 1].local);
+      n.fill[ch][r_fill - 1].returned := true;
+      n.fill[ch][r_fill - 1].failed := r_error = ch + 1;
+      if r_early then
+        n.fill[ch][r_fill - 1].version := c.fill[ch][r_fill - 1].alloc_version;
+      else
+        n.fill[ch][r_fill - 1].version := dram[rec];
       endif;
-    endfor;
-  endif;
-
-  if r_fill != 0 then
-    n.fill[r_fill - 1].returned := true;
-    n.fill[r_fill - 1].failed := r_failed;
-    if r_early then
-      n.fill[r_fill - 1].version := c.fill[r_fill - 1].issue_version;
-    else
-      n.fill[r_fill - 1].version := dram[c.fill[r_fill - 1].rec];
+      if n.done_count = COMPLETIONS then
+        error "completion queue overflow";
+      endif;
+      n.done[n.done_count].channel := ch;
+      n.done[n.done_count].fill := r_fill - 1;
+      n.done_count := n.done_count + 1;
     endif;
-  endif;
+  endfor;
 
   c := n;
 end;
@@ -775,15 +1062,24 @@ end;
 -- Command engine: DRAM write, then invalidation
 -- ============================================================================
 
+-- The host writes records 0 to UPDATED - 1 only
 ruleset r : record_t do
   rule "host updates a record and the engine invalidates it"
-    !invalidate_valid & dram[r] < VERSIONS
+    !invalidate_valid & r < UPDATED & dram[r] < VERSIONS
   ==>
   begin
     dram[r] := dram[r] + 1;
     invalidate_valid := true;
     invalidate_record := r;
   end;
+end;
+
+-- A stalled channel 0 never returns another beat
+rule "channel 0 stops answering"
+  STALL & !stalled
+==>
+begin
+  stalled := true;
 end;
 
 -- ============================================================================
@@ -808,14 +1104,27 @@ invariant "a passing tag names the line's record"
   endforall;
 
 invariant "every open fill has a waiting lookup"
-  forall f : fill_t do
-    (c.fill[f].valid & !(c.walking & c.current = f)
-     & !(c.s1.op = OP_REPLAY & c.s1.fill = f & c.s1.last)) -> c.fill[f].count > 0
+  forall ch : channel_t do forall f : fill_t do
+    (c.fill[ch][f].valid
+     & !(c.walking & c.current.channel = ch & c.current.fill = f)
+     & !(c.s1.op = OP_REPLAY & c.s1.channel = ch & c.s1.fill = f & c.s1.last))
+    -> c.fill[ch][f].count > 0
+  endforall endforall;
+
+invariant "every outstanding lookup is held in exactly one place"
+  forall i : id_t do
+    places(i) = (requests[i].valid ? 1 : 0)
   endforall;
 
 liveness "every lookup and invalidation completes"
   !invalidate_valid & c.repair_count = 0
   & forall i : id_t do !requests[i].valid endforall;
+
+liveness "the last channel's lookups complete while channel 0 is stalled"
+  !stalled
+  | forall i : id_t do
+      !(requests[i].valid & channel_of(requests[i].rec) = CHANNELS - 1)
+    endforall;
 
 -- ============================================================================
 -- Reset
@@ -828,9 +1137,15 @@ begin
     clear_line(c.line[w]);
   endfor;
   c.lru := 0;
-  for f : fill_t do
-    clear_fill(c.fill[f]);
+  for ch : channel_t do
+    for f : fill_t do
+      clear_fill(c.fill[ch][f]);
+      c.owned[ch][f] := false;
+    endfor;
+    c.park[ch].count := 0;
   endfor;
+  c.turn := 0;
+  c.done_count := 0;
   c.pool_used := 0;
   c.walking := false;
   c.scrub := 0;
@@ -848,4 +1163,5 @@ begin
     undefine requests[i];
     requests[i].valid := false;
   endfor;
+  stalled := false;
 end;
