@@ -1,5 +1,6 @@
 dmsn_handshake_checker.sv
 dmsn_fifo_checker.sv
+dmsn_fifo_dual_checker.sv
 dmsn_rate_match_checker.sv
 dmsn_ingress_checker.sv
 dmsn_reassembly_checker.sv
