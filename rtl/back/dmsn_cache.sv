@@ -1,5 +1,5 @@
 // ============================================================================
-// dmsn_cache.sv : four-way record cache with miss table
+// dmsn_cache.sv : four-way record cache with per-channel miss tables
 // ============================================================================
 
 module dmsn_cache
@@ -21,22 +21,23 @@ module dmsn_cache
     output logic    cache_command_invalidate_ready,
     output logic    cache_command_invalidate_done,
 
-    // Fills
-    output logic                        cache_axi_valid,
-    output logic    [    FILL_BITS-1:0] cache_axi_id,
-    output record_t                     cache_axi_record,
-    input  logic                        axi_cache_ready,
-    input  logic                        axi_cache_valid,
-    input  logic    [    FILL_BITS-1:0] axi_cache_id,
-    input  logic    [AXI_DATA_BITS-1:0] axi_cache_data,
-    input  logic                        axi_cache_last,
-    input  logic                        axi_cache_error,
+    // Fills, one request and one return port per channel
+    output logic     [CHANNELS-1:0]                    cache_axi_valid,
+    output fill_id_t [CHANNELS-1:0]                    cache_axi_id,
+    output record_t  [CHANNELS-1:0]                    cache_axi_record,
+    input  logic     [CHANNELS-1:0]                    axi_cache_ready,
+    input  logic     [CHANNELS-1:0]                    axi_cache_valid,
+    input  fill_id_t [CHANNELS-1:0]                    axi_cache_id,
+    input  logic     [CHANNELS-1:0][AXI_DATA_BITS-1:0] axi_cache_data,
+    input  logic     [CHANNELS-1:0]                    axi_cache_last,
+    input  logic     [CHANNELS-1:0]                    axi_cache_error,
 
     // Parity
     input  logic           regs_cache_scrub_enable,
     output counter_steps_t cache_counts,
     output causes_t        cache_causes,
     output parity_event_t  cache_regs_parity_event,
+    output cache_retired_t cache_regs_retired,
 
     // Rate match
     output logic cache_ingress_fill_pending
@@ -47,23 +48,33 @@ module dmsn_cache
   localparam int LINE_TAG_BITS = RECORD_BITS - SET_BITS;
   localparam int CACHE_INDEX_BITS = $clog2(CACHE_RECORDS);
   localparam int KEPT_BEATS = RECORD_KEPT_BYTES * 8 / AXI_DATA_BITS;
-  localparam int RECORD_BEAT_BITS = $clog2(RECORD_BEATS);
-  localparam logic [RECORD_BEAT_BITS-1:0] KEPT_LIMIT = RECORD_BEAT_BITS'(KEPT_BEATS);
-  localparam int WAITS = 2 * FILLS;
+  localparam int CHANNEL_BITS = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int FILL_SLOTS = CHANNELS * FILLS;
+  localparam int FILL_SLOT_BITS = $clog2(FILL_SLOTS);
+  localparam int WAITS = 2 * FILL_SLOTS;
   localparam int WAIT_BITS = $clog2(WAITS);
   localparam int WAIT_COUNT_BITS = $clog2(WAITS + 1);
   localparam int FILL_COUNT_BITS = $clog2(FILLS + 1);
+  localparam int PARK_COUNT_BITS = $clog2(CHANNEL_WAITS + 1);
   localparam int DATA_BITS = $bits(record_data_t);
   localparam int DATA_WORDS = DATA_BITS / CACHE_PARITY_WORD_BITS;
   localparam int STORED_BITS = DATA_BITS + DATA_WORDS;
   localparam int REPAIRS = 8;
   localparam int REPAIR_COUNT_BITS = $clog2(REPAIRS + 1);
 
+  if (FILL_SLOTS != (1 << FILL_SLOT_BITS) || FILL_SLOT_BITS != CHANNEL_BITS * (CHANNELS - 1) + FILL_BITS)
+  begin : g_slot_check
+    $error("fills per channel must be a power of two");
+  end
+
   typedef logic [SET_BITS-1:0] set_t;
   typedef logic [WAY_BITS-1:0] way_t;
   typedef logic [LINE_TAG_BITS-1:0] line_tag_t;
-  typedef logic [FILL_BITS-1:0] fill_t;
+  typedef logic [CHANNEL_BITS-1:0] channel_t;
+  typedef logic [FILL_SLOT_BITS-1:0] fill_slot_t;
   typedef logic [WAIT_BITS-1:0] wait_t;
+  typedef logic [FILL_COUNT_BITS-1:0] fill_count_t;
+  typedef logic [PARK_COUNT_BITS-1:0] park_count_t;
   typedef logic [2:0] lru_t;
   typedef logic [DATA_WORDS-1:0] word_flags_t;
 
@@ -73,6 +84,18 @@ module dmsn_cache
     OP_INVALIDATE = 2'd2,
     OP_REPLAY     = 2'd3
   } op_e;
+
+  // ==========================================================================
+  // Record placement
+  // ==========================================================================
+
+  // Two channels interleave records by bit 0, which the set index skips and
+  // the tag keeps
+  localparam int SET_LOW = (CHANNELS > 1) ? 1 : 0;
+
+  function automatic fill_slot_t slot_of(input channel_t channel, input fill_id_t fill);
+    return fill_slot_t'({channel, fill});
+  endfunction
 
   // ==========================================================================
   // Tree pseudo-LRU
@@ -101,64 +124,41 @@ module dmsn_cache
 
   // Tags are flops without reset, cleared by the sweep after reset. The
   // parity bit makes every entry of tag, valid and parity XOR to zero.
-  line_tag_t                           tag_q           [CACHE_SETS] [CACHE_WAYS];
-  logic         [      CACHE_WAYS-1:0] tag_valid_q     [CACHE_SETS];
-  logic         [      CACHE_WAYS-1:0] tag_parity_q    [CACHE_SETS];
-  lru_t                                lru_q           [CACHE_SETS];
+  line_tag_t                     tag_q          [CACHE_SETS] [CACHE_WAYS];
+  logic         [CACHE_WAYS-1:0] tag_valid_q    [CACHE_SETS];
+  logic         [CACHE_WAYS-1:0] tag_parity_q   [CACHE_SETS];
+  lru_t                          lru_q          [CACHE_SETS];
 
-  logic                                sweep_active_q;
-  set_t                                sweep_set_q;
-  logic                                init_done_q;
-
-  // Fill table
-  logic         [           FILLS-1:0] fill_valid_q;
-  logic         [           FILLS-1:0] fill_issued_q;
-  logic         [           FILLS-1:0] fill_returned_q;
-  logic         [           FILLS-1:0] fill_started_q;
-  logic         [           FILLS-1:0] fill_to_replay;
-  logic         [           FILLS-1:0] fill_stale_q;
-  logic         [           FILLS-1:0] fill_error_q;
-  record_t                             fill_record_q   [     FILLS];
-  wait_t                               fill_head_q     [     FILLS];
-  wait_t                               fill_tail_q     [     FILLS];
-  logic         [RECORD_BEAT_BITS-1:0] fill_beat_q     [     FILLS];
-  logic         [ FILL_COUNT_BITS-1:0] fill_free_q;
-
-  // Waiting lookups, one linked list per fill
-  logic         [           WAITS-1:0] wait_valid_q;
-  lookup_t                             wait_lookup_q   [     WAITS];
-  wait_t                               wait_next_q     [     WAITS];
-  logic         [ WAIT_COUNT_BITS-1:0] wait_free_q;
-
-  // Replay walk
-  logic                                walking_q;
-  fill_t                               walk_fill_q;
-  wait_t                               walk_entry_q;
+  logic                          sweep_active_q;
+  set_t                          sweep_set_q;
+  logic                          init_done_q;
 
   // Stage s1
-  op_e                                 s1_op_q;
-  logic         [                 1:0] s1_valid_q;
-  logic                                s1_command_q;
-  logic                                s1_retry_q;
-  lookup_t      [                 1:0] s1_lookup_q;
-  fill_t                               s1_fill_q;
-  logic                                s1_first_q;
-  logic                                s1_last_q;
+  op_e                           s1_op_q;
+  logic         [           1:0] s1_valid_q;
+  logic                          s1_command_q;
+  logic                          s1_retry_q;
+  logic                          s1_reentry_q;
+  lookup_t      [           1:0] s1_lookup_q;
+  fill_slot_t                    s1_fill_q;
+  logic                          s1_first_q;
+  logic                          s1_last_q;
 
   // Stage s2
-  logic         [                 1:0] s2_valid_q;
-  logic                                s2_replay_q;
-  logic                                s2_error_q;
-  logic                                s2_retry_q;
-  lookup_t      [                 1:0] s2_lookup_q;
-  way_t         [                 1:0] s2_way_q;
-  record_data_t                        s2_landing_q;
+  logic         [           1:0] s2_valid_q;
+  logic                          s2_replay_q;
+  logic                          s2_error_q;
+  logic                          s2_retry_q;
+  logic                          s2_reentry_q;
+  lookup_t      [           1:0] s2_lookup_q;
+  way_t         [           1:0] s2_way_q;
+  record_data_t                  s2_landing_q;
 
   // Output
-  logic         [                 1:0] lane_valid_q;
-  lookup_t      [                 1:0] lane_lookup_q;
-  logic         [                 1:0] lane_error_q;
-  record_data_t [                 1:0] lane_data_q;
+  logic         [           1:0] lane_valid_q;
+  lookup_t      [           1:0] lane_lookup_q;
+  logic         [           1:0] lane_error_q;
+  record_data_t [           1:0] lane_data_q;
 
   // ==========================================================================
   // Sweep after reset
@@ -185,78 +185,150 @@ module dmsn_cache
   // ==========================================================================
 
   // Replays go first, then parity invalidations, command invalidations,
-  // retried lookups and new lookups
-  logic                            replay_any;
-  fill_t                           replay_next;
-  logic                            replay_start;
-  logic                            replay_wants;
-  logic    [                  1:0] lanes_new;
-  logic    [                  1:0] lanes_s1;
-  logic                            space_ok;
-  logic                            retry_space_ok;
-  logic                            lookup_take;
-  logic                            invalidate_take;
-  logic                            replay_take;
-  logic                            repair_invalidate_take;
-  logic                            retry_take;
-  fill_t                           replay_fill;
-  wait_t                           replay_entry;
-  logic                            replay_last;
+  // retried lookups, re-entries from the wait lists and new lookups
+  logic                                     replay_wants;
+  logic                                     completion_valid;
+  fill_slot_t                               completion_fill;
+  logic                                     walking;
+  logic                                     replay_start;
+  fill_slot_t                               replay_fill;
+  wait_t                                    replay_entry;
+  lookup_t                                  replay_lookup;
+  logic                                     replay_last;
+  logic        [                  1:0]      merge_start;
+  channel_t                                 replay_channel;
+  fill_id_t                                 replay_id;
+  channel_t                                 s1_channel;
+  fill_id_t                                 s1_id;
 
-  logic                            repair_valid;
-  logic                            repair_invalidated;
-  logic                            repair_retry;
-  lookup_t                         repair_lookup;
-  logic    [REPAIR_COUNT_BITS-1:0] repair_count;
-  logic                            repair_wants;
-  set_t                            scrub_set;
-  way_t                            scrub_way;
-  set_t                            scrub_load_set;
+  logic        [                  1:0]      lanes_new;
+  logic        [                  1:0]      lanes_s1;
+  channel_t    [                  1:0]      lane_channel;
+  logic        [         CHANNELS-1:0][1:0] lanes_s1_on;
+  logic        [  WAIT_COUNT_BITS-1:0]      wait_free;
+  fill_count_t [         CHANNELS-1:0]      fill_free;
+  park_count_t [         CHANNELS-1:0]      park_count;
+  lookup_t     [         CHANNELS-1:0]      park_head;
+  logic        [         CHANNELS-1:0]      park_room_1;
+  logic        [         CHANNELS-1:0]      park_room_2;
+  logic        [         CHANNELS-1:0]      reentry_ready;
+  logic                                     reentry_turn_q;
+  channel_t                                 reentry_channel;
+  logic                                     room_1;
+  logic                                     room_2;
+  logic                                     space_ok;
+  logic                                     retry_space_ok;
+  logic                                     lookup_take;
+  logic                                     invalidate_take;
+  logic                                     replay_take;
+  logic                                     repair_invalidate_take;
+  logic                                     retry_take;
+  logic                                     reentry_take;
 
-  assign replay_wants = walking_q || replay_any;
+  logic                                     repair_valid;
+  logic                                     repair_invalidated;
+  logic                                     repair_retry;
+  lookup_t                                  repair_lookup;
+  logic        [REPAIR_COUNT_BITS-1:0]      repair_count;
+  logic                                     repair_wants;
+  channel_t                                 retry_channel;
+  set_t                                     scrub_set;
+  way_t                                     scrub_way;
+  set_t                                     scrub_load_set;
+
+  assign replay_wants = walking || completion_valid;
+  assign replay_id = replay_fill[FILL_BITS-1:0];
+  assign s1_id = s1_fill_q[FILL_BITS-1:0];
+
+  if (CHANNELS > 1) begin : g_slot_channel
+    assign replay_channel = replay_fill[FILL_SLOT_BITS-1:FILL_BITS];
+    assign s1_channel = s1_fill_q[FILL_SLOT_BITS-1:FILL_BITS];
+  end else begin : g_slot_one_channel
+    assign replay_channel = '0;
+    assign s1_channel = '0;
+  end
+
   assign lanes_new = 2'(tracker_cache_valid[0]) + 2'(tracker_cache_valid[1]);
-  assign lanes_s1 = (s1_op_q == OP_LOOKUP) ? 2'(s1_valid_q[0]) + 2'(s1_valid_q[1]) : 2'd0;
+  assign lanes_s1  = (s1_op_q == OP_LOOKUP) ? 2'(s1_valid_q[0]) + 2'(s1_valid_q[1]) : 2'd0;
 
-  // Every lane in s1 and every new lane may miss, so each needs a fill entry
-  // and a waiting entry in reserve. A retried lookup waits for its own.
-  assign space_ok = (fill_free_q >= FILL_COUNT_BITS'(lanes_s1) + FILL_COUNT_BITS'(lanes_new))
-                 && (wait_free_q >= WAIT_COUNT_BITS'(lanes_s1) + WAIT_COUNT_BITS'(lanes_new));
-  assign retry_space_ok = (fill_free_q > FILL_COUNT_BITS'(lanes_s1))
-                       && (wait_free_q > WAIT_COUNT_BITS'(lanes_s1));
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_channel[lane] = (CHANNELS > 1) ? channel_t'(s1_lookup_q[lane].record[0]) : '0;
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      lanes_s1_on[channel] = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (s1_op_q == OP_LOOKUP && s1_valid_q[lane] && lane_channel[lane] == channel_t'(channel)) begin
+          lanes_s1_on[channel] = lanes_s1_on[channel] + 1'b1;
+        end
+      end
+    end
+  end
 
-  // A queued repair holds back new lookups, so that its retry enters ahead
-  // of them and the queue stays within its depth.
+  // Every lane in s1 and every new lane may park on either channel, so each
+  // wait list keeps room for all of them. Every lane may also join a fill,
+  // so the waiting pool keeps an entry for each. The room for one and for
+  // two new lanes is formed from registers alone.
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      park_room_1[channel] = int'(park_count[channel]) + int'(lanes_s1_on[channel]) + 1
+                          <= CHANNEL_WAITS;
+      park_room_2[channel] = int'(park_count[channel]) + int'(lanes_s1_on[channel]) + 2
+                          <= CHANNEL_WAITS;
+    end
+  end
+
+  assign room_1 = (&park_room_1) && (wait_free > WAIT_COUNT_BITS'(lanes_s1));
+  assign room_2 = (&park_room_2) && (wait_free > WAIT_COUNT_BITS'(lanes_s1) + 1'b1);
+  assign space_ok = (lanes_new == 2'd2) ? room_2 : room_1;
+
+  // A retried lookup never parks. It waits for a fill entry of its channel,
+  // which no other lookup can take while a repair is queued.
+  assign retry_channel = (CHANNELS > 1) ? channel_t'(repair_lookup.record[0]) : '0;
+  assign retry_space_ok = (fill_free[retry_channel] > FILL_COUNT_BITS'(lanes_s1_on[retry_channel]))
+                       && (wait_free > WAIT_COUNT_BITS'(lanes_s1));
+
+  // The head of a wait list re-enters once its channel has a fill entry
+  // that the re-entry or retry in s1 may not take, so it never parks again.
+  // Other lookups park while the list holds anything. Both channels take
+  // turns.
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      reentry_ready[channel] = (park_count[channel] != '0)
+                            && (fill_free[channel] > FILL_COUNT_BITS'((s1_reentry_q || s1_retry_q)
+                                && lane_channel[0] == channel_t'(channel)));
+    end
+    if (CHANNELS > 1 && reentry_ready[CHANNELS-1] && (reentry_turn_q || !reentry_ready[0])) begin
+      reentry_channel = channel_t'(CHANNELS - 1);
+    end else begin
+      reentry_channel = '0;
+    end
+  end
+
+  // A queued repair holds back re-entries and new lookups, so that its retry
+  // enters ahead of them and the queue stays within its depth.
   assign repair_valid = (repair_count != '0);
   assign repair_wants = repair_valid && !repair_invalidated;
 
   assign cache_command_invalidate_ready = init_done_q && !replay_wants && !repair_wants;
   assign cache_tracker_ready = init_done_q && !replay_wants && !command_cache_invalidate_valid
-                            && !repair_valid && space_ok;
+                            && !repair_valid && (reentry_ready == '0) && space_ok;
 
   assign replay_take = init_done_q && replay_wants;
   assign repair_invalidate_take = init_done_q && !replay_wants && repair_wants;
   assign invalidate_take = command_cache_invalidate_valid && cache_command_invalidate_ready;
   assign retry_take = init_done_q && !replay_wants && !command_cache_invalidate_valid
                    && repair_invalidated && repair_retry && retry_space_ok;
+  assign reentry_take = init_done_q && !replay_wants && !command_cache_invalidate_valid
+                     && !repair_valid && (reentry_ready != '0)
+                     && (wait_free > WAIT_COUNT_BITS'(lanes_s1));
   assign lookup_take = (tracker_cache_valid != 2'b00) && cache_tracker_ready;
-
-  assign replay_fill = walking_q ? walk_fill_q : replay_next;
-  assign replay_entry = walking_q ? walk_entry_q : fill_head_q[replay_fill];
-  assign replay_last = (replay_entry == fill_tail_q[replay_fill]);
-  assign replay_start = replay_take && !walking_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walking_q <= 1'b0;
-    end else if (replay_take) begin
-      walking_q <= !replay_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (replay_take) begin
-      walk_fill_q  <= replay_fill;
-      walk_entry_q <= wait_next_q[replay_entry];
+      reentry_turn_q <= 1'b0;
+    end else if (reentry_take) begin
+      reentry_turn_q <= (reentry_channel == '0);
     end
   end
 
@@ -266,16 +338,18 @@ module dmsn_cache
       s1_valid_q   <= '0;
       s1_command_q <= 1'b0;
       s1_retry_q   <= 1'b0;
+      s1_reentry_q <= 1'b0;
     end else begin
       s1_command_q <= invalidate_take;
       s1_retry_q   <= retry_take;
+      s1_reentry_q <= reentry_take;
       if (replay_take) begin
         s1_op_q <= OP_REPLAY;
         s1_valid_q <= 2'b01;
       end else if (repair_invalidate_take || invalidate_take) begin
         s1_op_q <= OP_INVALIDATE;
         s1_valid_q <= 2'b00;
-      end else if (retry_take) begin
+      end else if (retry_take || reentry_take) begin
         s1_op_q <= OP_LOOKUP;
         s1_valid_q <= 2'b01;
       end else if (lookup_take) begin
@@ -294,19 +368,21 @@ module dmsn_cache
   // so that the scrub reads its tag entry through the lane 0 multiplexers.
   always_ff @(posedge clk) begin
     if (replay_take) begin
-      s1_lookup_q[0] <= wait_lookup_q[replay_entry];
+      s1_lookup_q[0] <= replay_lookup;
       s1_fill_q      <= replay_fill;
-      s1_first_q     <= !walking_q;
+      s1_first_q     <= replay_start;
       s1_last_q      <= replay_last;
     end else if (repair_invalidate_take || retry_take) begin
       s1_lookup_q[0] <= repair_lookup;
     end else if (invalidate_take) begin
       s1_lookup_q[0]        <= '0;
       s1_lookup_q[0].record <= command_cache_invalidate_record;
+    end else if (reentry_take) begin
+      s1_lookup_q[0] <= park_head[reentry_channel];
     end else if (lookup_take) begin
       s1_lookup_q <= tracker_cache_lookup;
     end else begin
-      s1_lookup_q[0].record[SET_BITS-1:0] <= scrub_load_set;
+      s1_lookup_q[0].record[SET_LOW+:SET_BITS] <= scrub_load_set;
     end
   end
 
@@ -320,8 +396,10 @@ module dmsn_cache
   line_tag_t [1:0][CACHE_WAYS-1:0] set_tag;
   logic      [1:0][CACHE_WAYS-1:0] set_valid;
   logic      [1:0][CACHE_WAYS-1:0] set_parity;
+  logic      [1:0][CACHE_WAYS-1:0] set_retired;
   logic      [1:0][CACHE_WAYS-1:0] way_sum;
   logic      [1:0][CACHE_WAYS-1:0] way_bad;
+  logic      [1:0][CACHE_WAYS-1:0] way_dead;
   logic      [1:0][CACHE_WAYS-1:0] way_hit;
   logic      [1:0]                 hit;
   way_t      [1:0]                 hit_way;
@@ -329,12 +407,23 @@ module dmsn_cache
   // Replays and invalidations probe on lane 0
   assign lane_probe = (s1_op_q == OP_LOOKUP) ? s1_valid_q : {1'b0, s1_op_q != OP_NONE};
 
-  // The parity of every way is checked beside its compare. A failing way
-  // does not hit and is cleared in the tag store below.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      probe_set[lane] = s1_lookup_q[lane].record[SET_BITS-1:0];
-      probe_tag[lane] = s1_lookup_q[lane].record[RECORD_BITS-1:SET_BITS];
+      probe_set[lane] = s1_lookup_q[lane].record[SET_LOW+:SET_BITS];
+      if (CHANNELS > 1) begin
+        probe_tag[lane] = {
+          s1_lookup_q[lane].record[RECORD_BITS-1:SET_BITS+1], s1_lookup_q[lane].record[0]
+        };
+      end else begin
+        probe_tag[lane] = s1_lookup_q[lane].record[RECORD_BITS-1:SET_BITS];
+      end
+    end
+  end
+
+  // The parity of every way is checked beside its compare. A failing way and
+  // a retired way do not hit and are cleared in the tag store below.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
       set_valid[lane] = tag_valid_q[probe_set[lane]];
       set_parity[lane] = tag_parity_q[probe_set[lane]];
       hit_way[lane] = '0;
@@ -342,7 +431,8 @@ module dmsn_cache
         set_tag[lane][way] = tag_q[probe_set[lane]][way];
         way_sum[lane][way] = ^set_tag[lane][way];
         way_bad[lane][way] = way_sum[lane][way] ^ set_valid[lane][way] ^ set_parity[lane][way];
-        way_hit[lane][way] = set_valid[lane][way] && !way_bad[lane][way]
+        way_dead[lane][way] = way_bad[lane][way] || set_retired[lane][way];
+        way_hit[lane][way] = set_valid[lane][way] && !way_dead[lane][way]
                           && (set_tag[lane][way] == probe_tag[lane]);
         if (way_hit[lane][way]) begin
           hit_way[lane] = way_t'(way);
@@ -353,125 +443,307 @@ module dmsn_cache
   end
 
   // ==========================================================================
-  // s1: miss table lookup and allocation
+  // s1: miss compare, allocation and parking
   // ==========================================================================
 
-  logic  [1:0]            lane_lookup;
-  logic  [1:0]            lane_miss;
-  logic  [1:0][FILLS-1:0] fill_match;
-  logic  [1:0]            lane_merge;
-  fill_t [1:0]            merge_fill;
-  fill_t                  fill_first_free;
-  fill_t                  fill_last_free;
-  wait_t                  wait_first_free;
-  wait_t                  wait_last_free;
-  logic  [1:0]            lane_alloc;
-  logic                   lane1_follows;
-  fill_t [1:0]            lane_fill;
-  wait_t [1:0]            lane_wait;
+  logic       [         1:0]                       lane_lookup;
+  logic       [         1:0]                       lane_miss;
+  logic       [CHANNELS-1:0][      1:0][FILLS-1:0] channel_match;
+  logic       [         1:0][FILLS-1:0]            lane_match;
+  logic       [         1:0]                       lane_merge;
+  fill_id_t   [         1:0]                       merge_fill;
+  fill_id_t   [CHANNELS-1:0]                       first_free;
+  fill_id_t   [CHANNELS-1:0]                       last_free;
+  logic       [CHANNELS-1:0]                       park_busy;
+  logic                                            same_channel;
+  logic                                            lane1_follows;
+  logic                                            lane1_free;
+  logic       [         1:0]                       lane_alloc;
+  logic       [         1:0]                       lane_park;
+  logic       [         1:0]                       lane_join;
+  fill_id_t   [         1:0]                       lane_fill;
+  fill_slot_t [         1:0]                       lane_slot;
+  wait_t      [         1:0]                       lane_wait;
 
   assign lane_lookup = (s1_op_q == OP_LOOKUP) ? s1_valid_q : 2'b00;
   assign lane_miss   = lane_lookup & ~hit;
 
+  // Both channels compare every lane, and the lane's channel bit selects
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
+      lane_match[lane] = channel_match[lane_channel[lane]][lane];
       merge_fill[lane] = '0;
       for (int fill = 0; fill < FILLS; fill++) begin
-        fill_match[lane][fill] = fill_valid_q[fill] && !fill_stale_q[fill]
-                              && !fill_returned_q[fill]
-                              && (fill_record_q[fill] == s1_lookup_q[lane].record);
-        if (fill_match[lane][fill]) begin
-          merge_fill[lane] = fill_t'(fill);
+        if (lane_match[lane][fill]) begin
+          merge_fill[lane] = fill_id_t'(fill);
         end
       end
-      lane_merge[lane] = |fill_match[lane];
+      lane_merge[lane] = lane_miss[lane] && (lane_match[lane] != '0);
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      park_busy[channel] = (park_count[channel] != '0);
     end
   end
 
-  // Free fill and waiting entries from both ends of their maps
-  always_comb begin
-    fill_first_free = '0;
-    fill_last_free  = '0;
-    for (int fill = FILLS - 1; fill >= 0; fill--) begin
-      if (!fill_valid_q[fill]) begin
-        fill_first_free = fill_t'(fill);
-      end
-    end
-    for (int fill = 0; fill < FILLS; fill++) begin
-      if (!fill_valid_q[fill]) begin
-        fill_last_free = fill_t'(fill);
-      end
-    end
-    wait_first_free = '0;
-    wait_last_free  = '0;
-    for (int entry = WAITS - 1; entry >= 0; entry--) begin
-      if (!wait_valid_q[entry]) begin
-        wait_first_free = wait_t'(entry);
-      end
-    end
-    for (int entry = 0; entry < WAITS; entry++) begin
-      if (!wait_valid_q[entry]) begin
-        wait_last_free = wait_t'(entry);
-      end
-    end
-  end
-
-  // Lane 1 joins lane 0's fill when both miss on one record
+  // A miss without a fill to join allocates when its channel has a free
+  // entry and nobody parked ahead of it. Re-entries and retries may always
+  // allocate. Lane 1 joins lane 0's fill, or parks behind it, when both
+  // miss on one record.
+  assign same_channel = (lane_channel[0] == lane_channel[1]);
   assign lane1_follows = lane_miss[0] && lane_miss[1]
                       && (s1_lookup_q[0].record == s1_lookup_q[1].record);
-  assign lane_alloc[0] = lane_miss[0] && !lane_merge[0];
-  assign lane_alloc[1] = lane_miss[1] && !lane_merge[1] && !lane1_follows;
+  assign lane1_free = (same_channel && lane_alloc[0]) ? (fill_free[lane_channel[1]] > 1)
+                                                      : (fill_free[lane_channel[1]] != '0);
+
+  assign lane_alloc[0] = lane_miss[0] && !lane_merge[0] && (fill_free[lane_channel[0]] != '0)
+                      && (s1_reentry_q || s1_retry_q || !park_busy[lane_channel[0]]);
+  assign lane_park[0] = lane_miss[0] && !lane_merge[0] && !lane_alloc[0];
+  assign lane_alloc[1] = lane_miss[1] && !lane_merge[1] && !lane1_follows && lane1_free
+                      && !park_busy[lane_channel[1]] && !(lane_park[0] && same_channel);
+  assign lane_park[1] = lane1_follows ? lane_park[0]
+                                      : lane_miss[1] && !lane_merge[1] && !lane_alloc[1];
+  assign lane_join = lane_miss & ~lane_park;
 
   always_comb begin
-    lane_fill[0] = lane_merge[0] ? merge_fill[0] : fill_first_free;
+    lane_fill[0] = lane_merge[0] ? merge_fill[0] : first_free[lane_channel[0]];
     if (lane1_follows) begin
       lane_fill[1] = lane_fill[0];
     end else if (lane_merge[1]) begin
       lane_fill[1] = merge_fill[1];
+    end else if (lane_alloc[0] && same_channel) begin
+      lane_fill[1] = last_free[lane_channel[1]];
     end else begin
-      lane_fill[1] = lane_alloc[0] ? fill_last_free : fill_first_free;
+      lane_fill[1] = first_free[lane_channel[1]];
     end
-    lane_wait[0] = wait_first_free;
-    lane_wait[1] = lane_miss[0] ? wait_last_free : wait_first_free;
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_slot[lane] = slot_of(lane_channel[lane], lane_fill[lane]);
+    end
   end
+
+  // A lane that merges onto the fill whose replay starts in this cycle
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      merge_start[lane] = replay_start && lane_miss[lane]
+                       && lane_channel[lane] == replay_channel
+                       && lane_match[lane][replay_id];
+    end
+  end
+
+  // ==========================================================================
+  // Waiting lookups and the replay walk
+  // ==========================================================================
+
+  logic [WAITS-1:0] wait_valid;
+
+  dmsn_cache_waits #(
+      .WAITS(WAITS),
+      .FILL_SLOTS(FILL_SLOTS)
+  ) u_waits (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wait_free     (wait_free),
+      .lane_join     (lane_join),
+      .lane_alloc    (lane_alloc),
+      .lane_fill     (lane_slot),
+      .lane_lookup   (s1_lookup_q),
+      .lane_wait     (lane_wait),
+      .replay_take   (replay_take),
+      .completed_fill(completion_fill),
+      .merge_start   (merge_start),
+      .walking       (walking),
+      .replay_start  (replay_start),
+      .replay_fill   (replay_fill),
+      .replay_entry  (replay_entry),
+      .replay_lookup (replay_lookup),
+      .replay_last   (replay_last),
+      .wait_valid    (wait_valid)
+  );
+
+  // ==========================================================================
+  // Fill tables, wait lists and completions per channel
+  // ==========================================================================
+
+  logic                                                                 replay_s1;
+  logic                                                                 invalidate_s1;
+  logic        [  CHANNELS-1:0]                                         complete;
+  fill_id_t    [  CHANNELS-1:0]                                         complete_fill;
+  fill_slot_t  [  CHANNELS-1:0]                                         complete_slot;
+  logic        [  CHANNELS-1:0][     KEPT_BEATS-1:0][AXI_DATA_BITS-1:0] channel_landing;
+  logic        [  CHANNELS-1:0][          FILLS-1:0]                    channel_valid;
+  logic        [  CHANNELS-1:0][          FILLS-1:0]                    channel_issued;
+  logic        [  CHANNELS-1:0][          FILLS-1:0]                    channel_returned;
+  logic        [  CHANNELS-1:0][          FILLS-1:0]                    channel_started;
+  logic        [  CHANNELS-1:0][          FILLS-1:0]                    channel_stale;
+  logic        [  CHANNELS-1:0][          FILLS-1:0]                    channel_error;
+  logic        [  CHANNELS-1:0][                1:0]                    park_push;
+  logic        [  CHANNELS-1:0]                                         park_pop;
+  logic        [  CHANNELS-1:0]                                         park_valid;
+  logic        [           1:0][$bits(lookup_t)-1:0]                    park_data;
+  fill_count_t [  CHANNELS-1:0]                                         request_count;
+
+  // Probe nets
+  fill_count_t [  CHANNELS-1:0]                                         fills_in_flight;
+  park_count_t [  CHANNELS-1:0]                                         parked_count;
+  logic        [  CHANNELS-1:0][                1:0]                    park_pushes;
+  logic        [FILL_SLOTS-1:0]                                         fills_valid;
+  logic        [FILL_SLOTS-1:0]                                         fills_stale;
+
+  assign replay_s1 = (s1_op_q == OP_REPLAY);
+  assign invalidate_s1 = (s1_op_q == OP_INVALIDATE);
+  assign park_data[0] = s1_lookup_q[0];
+  assign park_data[1] = s1_lookup_q[1];
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    localparam channel_t CHANNEL = channel_t'(channel);
+
+    logic     [1:0] alloc;
+    fill_id_t [1:0] alloc_fill;
+
+    always_comb begin
+      for (int lane = 0; lane < 2; lane++) begin
+        alloc[lane] = lane_alloc[lane] && lane_channel[lane] == CHANNEL;
+        alloc_fill[lane] = lane_fill[lane];
+        park_push[channel][lane] = lane_park[lane] && lane_channel[lane] == CHANNEL;
+      end
+    end
+
+    dmsn_cache_fills u_fills (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .lane_record      ({s1_lookup_q[1].record, s1_lookup_q[0].record}),
+        .lane_match       (channel_match[channel]),
+        .first_free       (first_free[channel]),
+        .last_free        (last_free[channel]),
+        .free_count       (fill_free[channel]),
+        .alloc            (alloc),
+        .alloc_fill       (alloc_fill),
+        .invalidate       (invalidate_s1 && lane_channel[0] == CHANNEL),
+        .invalidate_record(s1_lookup_q[0].record),
+        .replay_read      (replay_take && replay_channel == CHANNEL),
+        .replay_start     (replay_start && replay_channel == CHANNEL),
+        .replay_fill      (replay_id),
+        .landing_data     (channel_landing[channel]),
+        .release_entry    (replay_s1 && s1_last_q && s1_channel == CHANNEL),
+        .release_fill     (s1_id),
+        .fill_valid       (channel_valid[channel]),
+        .fill_issued      (channel_issued[channel]),
+        .fill_returned    (channel_returned[channel]),
+        .fill_started     (channel_started[channel]),
+        .fill_stale       (channel_stale[channel]),
+        .fill_error       (channel_error[channel]),
+        .request_count    (request_count[channel]),
+        .complete         (complete[channel]),
+        .complete_fill    (complete_fill[channel]),
+        .cache_axi_valid  (cache_axi_valid[channel]),
+        .cache_axi_id     (cache_axi_id[channel]),
+        .cache_axi_record (cache_axi_record[channel]),
+        .axi_cache_ready  (axi_cache_ready[channel]),
+        .axi_cache_valid  (axi_cache_valid[channel]),
+        .axi_cache_id     (axi_cache_id[channel]),
+        .axi_cache_data   (axi_cache_data[channel]),
+        .axi_cache_last   (axi_cache_last[channel]),
+        .axi_cache_error  (axi_cache_error[channel])
+    );
+
+    // Lookups parked for a fill entry, in arrival order
+    assign park_pop[channel] = reentry_take && reentry_channel == CHANNEL;
+
+    dmsn_fifo_dual #(
+        .WIDTH($bits(lookup_t)),
+        .DEPTH(CHANNEL_WAITS)
+    ) u_parked (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (park_push[channel]),
+        .push_data(park_data),
+        .pop      (park_pop[channel]),
+        .pop_valid(park_valid[channel]),
+        .pop_data (park_head[channel]),
+        .count    (park_count[channel])
+    );
+
+    assign complete_slot[channel] = slot_of(CHANNEL, complete_fill[channel]);
+    assign fills_in_flight[channel] = fill_count_t'(FILLS) - fill_free[channel];
+    assign parked_count[channel] = park_count[channel];
+    assign park_pushes[channel] = 2'(park_push[channel][0]) + 2'(park_push[channel][1]);
+    assign fills_valid[channel*FILLS+:FILLS] = channel_valid[channel];
+    assign fills_stale[channel*FILLS+:FILLS] = channel_stale[channel];
+  end
+
+  // Completed fills of both channels queue for the one replay port, channel
+  // 0 first when both complete in one cycle
+  logic       [                     1:0] completion_push;
+  fill_slot_t [                     1:0] completion_data;
+  logic       [$clog2(FILL_SLOTS+1)-1:0] completion_count;
+
+  always_comb begin
+    completion_push = '0;
+    completion_data = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      completion_push[channel] = complete[channel];
+      completion_data[channel] = complete_slot[channel];
+    end
+  end
+
+  dmsn_fifo_dual #(
+      .WIDTH(FILL_SLOT_BITS),
+      .DEPTH(FILL_SLOTS)
+  ) u_completions (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (completion_push),
+      .push_data(completion_data),
+      .pop      (replay_start),
+      .pop_valid(completion_valid),
+      .pop_data (completion_fill),
+      .count    (completion_count)
+  );
 
   // ==========================================================================
   // s1: replay, install and invalidation
   // ==========================================================================
 
-  logic                                             replay_s1;
   logic                                             replay_stale;
   logic                                             replay_error;
   logic                                             install;
-  logic                                             invalidate_s1;
   lru_t                                             lru_set;
   logic         [CACHE_WAYS-1:0]                    valid_set;
+  logic         [CACHE_WAYS-1:0]                    usable_set;
   way_t                                             install_way;
   logic         [KEPT_BEATS-1:0][AXI_DATA_BITS-1:0] landing_data;
   record_data_t                                     landing_record;
 
-  assign replay_s1 = (s1_op_q == OP_REPLAY);
-  assign invalidate_s1 = (s1_op_q == OP_INVALIDATE);
-  assign replay_stale = fill_stale_q[s1_fill_q];
-  assign replay_error = fill_error_q[s1_fill_q];
+  assign replay_stale = channel_stale[s1_channel][s1_id];
+  assign replay_error = channel_error[s1_channel][s1_id];
 
   // Another fill for the record may have installed it already, so install
-  // only when the probe misses.
-  assign install = replay_s1 && s1_first_q && !replay_stale && !replay_error && !hit[0];
+  // only when the probe misses. A set with every way retired takes nothing.
+  assign usable_set = ~set_retired[0];
+  assign install = replay_s1 && s1_first_q && !replay_stale && !replay_error && !hit[0]
+                && (usable_set != '0);
 
-  // A way that fails parity is free for the install
+  // A way that fails parity is free for the install, and a retired way is
+  // never chosen
   assign lru_set = lru_q[probe_set[0]];
-  assign valid_set = set_valid[0] & ~way_bad[0];
+  assign valid_set = set_valid[0] & ~way_dead[0];
 
   always_comb begin
     install_way = lru_victim(lru_set);
+    if (!usable_set[install_way]) begin
+      for (int way = CACHE_WAYS - 1; way >= 0; way--) begin
+        if (usable_set[way]) begin
+          install_way = way_t'(way);
+        end
+      end
+    end
     for (int way = CACHE_WAYS - 1; way >= 0; way--) begin
-      if (!valid_set[way]) begin
+      if (!valid_set[way] && usable_set[way]) begin
         install_way = way_t'(way);
       end
     end
   end
 
+  assign landing_data   = channel_landing[s1_channel];
   assign landing_record = record_data_t'(landing_data);
 
   // ==========================================================================
@@ -481,6 +753,8 @@ module dmsn_cache
   logic              scrub_read;
   logic              scrub_tag_bad;
   logic              scrub_data_bad;
+  logic              scrub_data_good;
+  logic              scrub_line_retired;
   set_t              scrub_check_set;
   way_t              scrub_check_way;
   record_t           scrub_check_record;
@@ -488,29 +762,30 @@ module dmsn_cache
   word_flags_t [1:0] word_bad;
 
   dmsn_cache_scrub u_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .scrub_enable  (regs_cache_scrub_enable && init_done_q),
-      .tag_stage_idle(s1_op_q == OP_NONE),
-      .repair_empty  (!repair_valid),
-      .scrub_set     (scrub_set),
-      .scrub_way     (scrub_way),
-      .scrub_load_set(scrub_load_set),
-      .line_valid    (tag_valid_q[scrub_set][scrub_way]),
-      .line_loaded   (probe_set[0] == scrub_set),
-      .line_tag      (set_tag[0][scrub_way]),
-      .line_parity   (set_parity[0][scrub_way]),
-      .scrub_read    (scrub_read),
-      .lookup_hit    (lane_lookup & hit),
-      .lookup_set    (probe_set),
-      .lookup_way_hit(way_hit),
-      .word_bad      (word_bad),
-      .check_tag_bad (scrub_tag_bad),
-      .check_data_bad(scrub_data_bad),
-      .check_set     (scrub_check_set),
-      .check_way     (scrub_check_way),
-      .check_record  (scrub_check_record),
-      .scrub_pass    (scrub_pass)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scrub_enable   (regs_cache_scrub_enable && init_done_q),
+      .tag_stage_idle (s1_op_q == OP_NONE),
+      .repair_empty   (!repair_valid),
+      .scrub_set      (scrub_set),
+      .scrub_way      (scrub_way),
+      .scrub_load_set (scrub_load_set),
+      .line_valid     (tag_valid_q[scrub_set][scrub_way] && !scrub_line_retired),
+      .line_loaded    (probe_set[0] == scrub_set),
+      .line_tag       (set_tag[0][scrub_way]),
+      .line_parity    (set_parity[0][scrub_way]),
+      .scrub_read     (scrub_read),
+      .lookup_hit     (lane_lookup & hit),
+      .lookup_set     (probe_set),
+      .lookup_way_hit (way_hit),
+      .word_bad       (word_bad),
+      .check_tag_bad  (scrub_tag_bad),
+      .check_data_bad (scrub_data_bad),
+      .check_data_good(scrub_data_good),
+      .check_set      (scrub_check_set),
+      .check_way      (scrub_check_way),
+      .check_record   (scrub_check_record),
+      .scrub_pass     (scrub_pass)
   );
 
   // ==========================================================================
@@ -530,12 +805,12 @@ module dmsn_cache
   end
 
   // Each probing lane writes back its set's valid and parity row, with the
-  // failing ways cleared under fresh parity. Lane 0 also carries the
-  // invalidation and the install, which wins over a clear of its way.
+  // failing and retired ways cleared under fresh parity. Lane 0 also carries
+  // the invalidation and the install, which wins over a clear of its way.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      valid_next[lane]  = set_valid[lane] & ~way_bad[lane];
-      parity_next[lane] = (set_parity[lane] & ~way_bad[lane]) | (way_sum[lane] & way_bad[lane]);
+      valid_next[lane]  = set_valid[lane] & ~way_dead[lane];
+      parity_next[lane] = (set_parity[lane] & ~way_dead[lane]) | (way_sum[lane] & way_dead[lane]);
     end
     if (invalidate_s1 && hit[0]) begin
       valid_next[0][hit_way[0]]  = 1'b0;
@@ -565,9 +840,10 @@ module dmsn_cache
       if (lane_lookup[1] && hit[1]) begin
         lru_q[probe_set[1]] <= lru_next[1];
       end
+      // The set bits go in twice and cancel, which leaves the tag's parity
       if (scrub_tag_bad) begin
-        tag_valid_q[scrub_check_set][scrub_check_way] <= 1'b0;
-        tag_parity_q[scrub_check_set][scrub_check_way] <= ^scrub_check_record[RECORD_BITS-1:SET_BITS];
+        tag_valid_q[scrub_check_set][scrub_check_way]  <= 1'b0;
+        tag_parity_q[scrub_check_set][scrub_check_way] <= ^{scrub_check_record, scrub_check_set};
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (lane_probe[lane]) begin
@@ -640,209 +916,6 @@ module dmsn_cache
   end
 
   // ==========================================================================
-  // Landing buffers: one slot per fill, one bank per kept beat
-  // ==========================================================================
-
-  logic beat_kept;
-
-  assign beat_kept = axi_cache_valid && (fill_beat_q[axi_cache_id] < KEPT_LIMIT);
-
-  for (genvar beat = 0; beat < KEPT_BEATS; beat++) begin : g_landing
-    localparam logic [RECORD_BEAT_BITS-1:0] BEAT_INDEX = RECORD_BEAT_BITS'(beat);
-    dmsn_ram_1r1w #(
-        .DEPTH(FILLS),
-        .WIDTH(AXI_DATA_BITS)
-    ) u_landing (
-        .clk          (clk),
-        .write_enable (beat_kept && fill_beat_q[axi_cache_id] == BEAT_INDEX),
-        .write_address(axi_cache_id),
-        .write_data   (axi_cache_data),
-        .read_enable  (replay_take),
-        .read_address (replay_fill),
-        .read_data    (landing_data[beat])
-    );
-  end
-
-  // ==========================================================================
-  // Fill table
-  // ==========================================================================
-
-  logic                return_last;
-  logic                request_load;
-  logic                request_any;
-  fill_t               request_fill;
-  logic                request_valid_q;
-  fill_t               request_fill_q;
-  record_t             request_record_q;
-  logic    [FILLS-1:0] request_pending;
-
-  assign return_last = axi_cache_valid && axi_cache_last;
-
-  // Returned fills wait for the replay engine, lowest index first
-  assign fill_to_replay = fill_returned_q & ~fill_started_q;
-
-  always_comb begin
-    replay_next = '0;
-    for (int fill = FILLS - 1; fill >= 0; fill--) begin
-      if (fill_to_replay[fill]) begin
-        replay_next = fill_t'(fill);
-      end
-    end
-  end
-
-  assign replay_any = |fill_to_replay;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_valid_q    <= '0;
-      fill_issued_q   <= '0;
-      fill_returned_q <= '0;
-      fill_started_q  <= '0;
-      fill_free_q     <= FILL_COUNT_BITS'(FILLS);
-      for (int fill = 0; fill < FILLS; fill++) begin
-        fill_beat_q[fill] <= '0;
-      end
-    end else begin
-      fill_free_q <= fill_free_q
-                   - FILL_COUNT_BITS'(lane_alloc[0]) - FILL_COUNT_BITS'(lane_alloc[1])
-                   + FILL_COUNT_BITS'(replay_s1 && s1_last_q);
-      for (int lane = 0; lane < 2; lane++) begin
-        if (lane_alloc[lane]) begin
-          fill_valid_q[lane_fill[lane]]    <= 1'b1;
-          fill_issued_q[lane_fill[lane]]   <= 1'b0;
-          fill_returned_q[lane_fill[lane]] <= 1'b0;
-          fill_started_q[lane_fill[lane]]  <= 1'b0;
-        end
-      end
-      if (replay_s1 && s1_last_q) begin
-        fill_valid_q[s1_fill_q] <= 1'b0;
-      end
-      if (request_load && request_any) begin
-        fill_issued_q[request_fill] <= 1'b1;
-      end
-      if (axi_cache_valid) begin
-        fill_beat_q[axi_cache_id] <= axi_cache_last ? '0 : fill_beat_q[axi_cache_id] + 1'b1;
-      end
-      if (return_last) begin
-        fill_returned_q[axi_cache_id] <= 1'b1;
-      end
-      if (replay_start) begin
-        fill_started_q[replay_fill] <= 1'b1;
-      end
-    end
-  end
-
-  // Stale and error marks live as long as the entry and are set anew at
-  // allocation, so they need no reset.
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      if (lane_alloc[lane]) begin
-        fill_record_q[lane_fill[lane]] <= s1_lookup_q[lane].record;
-        fill_stale_q[lane_fill[lane]]  <= 1'b0;
-        fill_error_q[lane_fill[lane]]  <= 1'b0;
-      end
-    end
-    if (invalidate_s1) begin
-      for (int fill = 0; fill < FILLS; fill++) begin
-        if (fill_valid_q[fill] && fill_record_q[fill] == s1_lookup_q[0].record) begin
-          fill_stale_q[fill] <= 1'b1;
-        end
-      end
-    end
-    if (axi_cache_valid && axi_cache_error) begin
-      fill_error_q[axi_cache_id] <= 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Waiting lists
-  // ==========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid_q <= '0;
-      wait_free_q  <= WAIT_COUNT_BITS'(WAITS);
-    end else begin
-      wait_free_q <= wait_free_q
-                   - WAIT_COUNT_BITS'(lane_miss[0]) - WAIT_COUNT_BITS'(lane_miss[1])
-                   + WAIT_COUNT_BITS'(replay_take);
-      if (replay_take) begin
-        wait_valid_q[replay_entry] <= 1'b0;
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (lane_miss[lane]) begin
-          wait_valid_q[lane_wait[lane]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // A new entry goes to the tail of its fill's list. When both lanes join
-  // one fill in a cycle, lane 1 is linked behind lane 0.
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      if (lane_miss[lane]) begin
-        wait_lookup_q[lane_wait[lane]] <= s1_lookup_q[lane];
-      end
-    end
-    if (lane_miss[0]) begin
-      if (lane_alloc[0]) begin
-        fill_head_q[lane_fill[0]] <= lane_wait[0];
-      end else begin
-        wait_next_q[fill_tail_q[lane_fill[0]]] <= lane_wait[0];
-      end
-      fill_tail_q[lane_fill[0]] <= lane_wait[0];
-    end
-    if (lane_miss[1]) begin
-      if (lane_alloc[1]) begin
-        fill_head_q[lane_fill[1]] <= lane_wait[1];
-      end else if (lane_miss[0] && lane_fill[0] == lane_fill[1]) begin
-        wait_next_q[lane_wait[0]] <= lane_wait[1];
-      end else begin
-        wait_next_q[fill_tail_q[lane_fill[1]]] <= lane_wait[1];
-      end
-      fill_tail_q[lane_fill[1]] <= lane_wait[1];
-    end
-  end
-
-  // ==========================================================================
-  // Fill requests
-  // ==========================================================================
-
-  assign request_pending = fill_valid_q & ~fill_issued_q;
-  assign request_load = !request_valid_q || axi_cache_ready;
-
-  always_comb begin
-    request_fill = '0;
-    request_any  = 1'b0;
-    for (int fill = FILLS - 1; fill >= 0; fill--) begin
-      if (request_pending[fill]) begin
-        request_fill = fill_t'(fill);
-        request_any  = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_valid_q <= 1'b0;
-    end else if (request_load) begin
-      request_valid_q <= request_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_load && request_any) begin
-      request_fill_q   <= request_fill;
-      request_record_q <= fill_record_q[request_fill];
-    end
-  end
-
-  assign cache_axi_valid = request_valid_q;
-  assign cache_axi_id = request_fill_q;
-  assign cache_axi_record = request_record_q;
-
-  // ==========================================================================
   // s2 and output
   // ==========================================================================
 
@@ -851,6 +924,7 @@ module dmsn_cache
   logic [1:0] lane_failed;
   logic [1:0] first_failed;
   logic [1:0] hard_failed;
+  set_t [1:0] checked_set;
 
   // A lookup answered from the RAM that fails its check is dropped and
   // retried. A retried lookup that fails again goes out with the error flag.
@@ -864,12 +938,14 @@ module dmsn_cache
       s2_valid_q   <= '0;
       s2_replay_q  <= 1'b0;
       s2_retry_q   <= 1'b0;
+      s2_reentry_q <= 1'b0;
       done_q       <= 1'b0;
       lane_valid_q <= '0;
     end else begin
       s2_valid_q   <= replay_s1 ? 2'b01 : (lane_lookup & hit);
       s2_replay_q  <= replay_s1;
       s2_retry_q   <= s1_retry_q;
+      s2_reentry_q <= s1_reentry_q;
       done_q       <= invalidate_s1 && s1_command_q;
       lane_valid_q <= s2_valid_q & ~first_failed;
     end
@@ -896,13 +972,45 @@ module dmsn_cache
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      cache_compare_lane[lane].valid  = lane_valid_q[lane];
+      cache_compare_lane[lane].valid = lane_valid_q[lane];
       cache_compare_lane[lane].lookup = lane_lookup_q[lane];
-      cache_compare_lane[lane].error  = lane_error_q[lane];
-      cache_compare_lane[lane].data   = lane_data_q[lane];
+      cache_compare_lane[lane].error = lane_error_q[lane];
+      cache_compare_lane[lane].data = lane_data_q[lane];
+      checked_set[lane] = s2_lookup_q[lane].record[SET_LOW+:SET_BITS];
     end
   end
   assign cache_command_invalidate_done = done_q;
+
+  // ==========================================================================
+  // Way health
+  // ==========================================================================
+
+  logic [1:0] lane_retire;
+  logic       scrub_retire;
+
+  dmsn_cache_health u_health (
+      .clk            (clk),
+      .sweep_active   (sweep_active_q),
+      .sweep_set      (sweep_set_q),
+      .probe_set      (probe_set),
+      .probe_retired  (set_retired),
+      .scrub_set      (scrub_set),
+      .scrub_way      (scrub_way),
+      .scrub_retired  (scrub_line_retired),
+      .lane_checked   (lane_checked),
+      .lane_bad       (data_bad),
+      .checked_set    (checked_set),
+      .checked_way    (s2_way_q),
+      .lane_retire    (lane_retire),
+      .scrub_data_bad (scrub_data_bad),
+      .scrub_data_good(scrub_data_good),
+      .scrub_check_set(scrub_check_set),
+      .scrub_check_way(scrub_check_way),
+      .scrub_retire   (scrub_retire),
+      .install        (install),
+      .install_set    (probe_set[0]),
+      .install_way    (install_way)
+  );
 
   // ==========================================================================
   // Repair queue
@@ -949,40 +1057,39 @@ module dmsn_cache
   // Counters, causes and parity log
   // ==========================================================================
 
-  record_t [1:0] checked_record;
-
-  assign checked_record[0] = s2_lookup_q[0].record;
-  assign checked_record[1] = s2_lookup_q[1].record;
-
+  // A re-entered lookup was counted as a miss when it parked
   dmsn_cache_report u_report (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .lane_miss              (lane_miss),
+      .lane_miss              (lane_miss & {1'b1, !s1_reentry_q}),
       .lane_probe             (lane_probe),
       .probe_set              (probe_set),
       .way_bad                (way_bad),
-      .lane_checked           (lane_checked),
+      .lane_counted           (lane_checked & {1'b1, !s2_reentry_q}),
       .lane_failed            (lane_failed),
       .hard_failed            (hard_failed),
-      .checked_record         (checked_record),
+      .lane_retire            (lane_retire),
+      .checked_set            (checked_set),
       .checked_way            (s2_way_q),
       .word_bad               (word_bad),
       .scrub_tag_bad          (scrub_tag_bad),
       .scrub_data_bad         (scrub_data_bad),
+      .scrub_retire           (scrub_retire),
       .scrub_set              (scrub_check_set),
       .scrub_way              (scrub_check_way),
       .scrub_pass             (scrub_pass),
       .cache_counts           (cache_counts),
       .cache_causes           (cache_causes),
-      .cache_regs_parity_event(cache_regs_parity_event)
+      .cache_regs_parity_event(cache_regs_parity_event),
+      .cache_regs_retired     (cache_regs_retired)
   );
 
-  // Record fills in flight
+  // Record fills in flight on either channel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cache_ingress_fill_pending <= 1'b0;
     end else begin
-      cache_ingress_fill_pending <= (fill_valid_q != '0);
+      cache_ingress_fill_pending <= (fills_valid != '0);
     end
   end
 

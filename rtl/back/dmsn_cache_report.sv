@@ -15,23 +15,26 @@ module dmsn_cache_report
     input logic [1:0][        CACHE_WAYS-1:0] way_bad,
 
     // Data checks of s2
-    input logic    [1:0]                                                  lane_checked,
-    input logic    [1:0]                                                  lane_failed,
-    input logic    [1:0]                                                  hard_failed,
-    input record_t [1:0]                                                  checked_record,
-    input logic    [1:0][                         $clog2(CACHE_WAYS)-1:0] checked_way,
-    input logic    [1:0][$bits(record_data_t)/CACHE_PARITY_WORD_BITS-1:0] word_bad,
+    input logic [1:0]                                                  lane_counted,
+    input logic [1:0]                                                  lane_failed,
+    input logic [1:0]                                                  hard_failed,
+    input logic [1:0]                                                  lane_retire,
+    input logic [1:0][                         $clog2(CACHE_SETS)-1:0] checked_set,
+    input logic [1:0][                         $clog2(CACHE_WAYS)-1:0] checked_way,
+    input logic [1:0][$bits(record_data_t)/CACHE_PARITY_WORD_BITS-1:0] word_bad,
 
     // Scrub checks
     input logic                          scrub_tag_bad,
     input logic                          scrub_data_bad,
+    input logic                          scrub_retire,
     input logic [$clog2(CACHE_SETS)-1:0] scrub_set,
     input logic [$clog2(CACHE_WAYS)-1:0] scrub_way,
     input logic                          scrub_pass,
 
     output counter_steps_t cache_counts,
     output causes_t        cache_causes,
-    output parity_event_t  cache_regs_parity_event
+    output parity_event_t  cache_regs_parity_event,
+    output cache_retired_t cache_regs_retired
 );
 
   localparam int SET_BITS = $clog2(CACHE_SETS);
@@ -114,7 +117,7 @@ module dmsn_cache_report
       event_next = '{
           1'b1,
           PARITY_CACHE_DATA,
-          PARITY_BY_SCRUB,
+          scrub_retire ? PARITY_HARD : PARITY_BY_SCRUB,
           location(scrub_set, scrub_way, lowest_word(word_bad[0] | word_bad[1]))
       };
     end
@@ -123,11 +126,8 @@ module dmsn_cache_report
         event_next = '{
             1'b1,
             PARITY_CACHE_DATA,
-            hard_failed[lane] ? PARITY_HARD : PARITY_ON_USE,
-            location
-            (
-              checked_record[lane][SET_BITS-1:0], checked_way[lane], lowest_word(word_bad[lane])
-            )
+            (hard_failed[lane] || lane_retire[lane]) ? PARITY_HARD : PARITY_ON_USE,
+            location(checked_set[lane], checked_way[lane], lowest_word(word_bad[lane]))
         };
       end
     end
@@ -142,6 +142,7 @@ module dmsn_cache_report
   logic          [1:0] tag_failures_q;
   logic          [1:0] data_failures_q;
   logic                scrub_passes_q;
+  logic          [1:0] retirements_q;
   logic                corrected_q;
   logic                hard_q;
   parity_event_t       event_q;
@@ -154,18 +155,20 @@ module dmsn_cache_report
       tag_failures_q  <= '0;
       data_failures_q <= '0;
       scrub_passes_q  <= 1'b0;
+      retirements_q   <= '0;
       corrected_q     <= 1'b0;
       hard_q          <= 1'b0;
       event_q         <= '0;
     end else begin
-      hits_q <= 2'(lane_checked[0] && !first_failed[0]) + 2'(lane_checked[1] && !first_failed[1]);
+      hits_q <= 2'(lane_counted[0] && !first_failed[0]) + 2'(lane_counted[1] && !first_failed[1]);
       misses_q <= 2'(lane_miss[0]) + 2'(lane_miss[1]);
       tag_failures_q <= 2'(tag_bad[0]) + 2'(tag_bad[1]) + 2'(scrub_tag_bad);
       data_failures_q <= 2'(lane_failed[0]) + 2'(lane_failed[1]) + 2'(scrub_data_bad);
       scrub_passes_q <= scrub_pass;
+      retirements_q <= 2'(lane_retire[0]) + 2'(lane_retire[1]) + 2'(scrub_retire);
       corrected_q     <= (tag_bad != 2'b00) || scrub_tag_bad || scrub_data_bad
                        || (first_failed != 2'b00);
-      hard_q <= (hard_failed != 2'b00);
+      hard_q <= (hard_failed != 2'b00) || (lane_retire != 2'b00) || scrub_retire;
       event_q <= event_next;
     end
   end
@@ -177,11 +180,40 @@ module dmsn_cache_report
     cache_counts[COUNT_CACHE_TAG_PARITY] = COUNT_STEP_BITS'(tag_failures_q);
     cache_counts[COUNT_CACHE_DATA_PARITY] = COUNT_STEP_BITS'(data_failures_q);
     cache_counts[COUNT_CACHE_SCRUBS] = COUNT_STEP_BITS'(scrub_passes_q);
+    cache_counts[COUNT_CACHE_RETIRED] = COUNT_STEP_BITS'(retirements_q);
     cache_causes = '0;
     cache_causes[CAUSE_PARITY_CORRECTED] = corrected_q;
     cache_causes[CAUSE_PARITY_HARD] = hard_q;
   end
 
   assign cache_regs_parity_event = event_q;
+
+  // ==========================================================================
+  // Retired ways
+  // ==========================================================================
+
+  // The register shows the count and the latest way, lane 1 after lane 0
+  logic [15:0] retired_count_q;
+  logic [15:0] retired_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_count_q <= '0;
+      retired_line_q  <= '0;
+    end else begin
+      retired_count_q <= retired_count_q + 16'(lane_retire[0]) + 16'(lane_retire[1])
+                       + 16'(scrub_retire);
+      if (scrub_retire) begin
+        retired_line_q <= 16'({scrub_set, scrub_way});
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_retire[lane]) begin
+          retired_line_q <= 16'({checked_set[lane], checked_way[lane]});
+        end
+      end
+    end
+  end
+
+  assign cache_regs_retired = '{count: retired_count_q, line: retired_line_q};
 
 endmodule

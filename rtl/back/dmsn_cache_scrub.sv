@@ -32,6 +32,7 @@ module dmsn_cache_scrub
     // Check of the line read in the cycle before
     output logic                             check_tag_bad,
     output logic                             check_data_bad,
+    output logic                             check_data_good,
     output logic    [$clog2(CACHE_SETS)-1:0] check_set,
     output logic    [$clog2(CACHE_WAYS)-1:0] check_way,
     output record_t                          check_record,
@@ -125,9 +126,15 @@ module dmsn_cache_scrub
   // Data read beside a failing tag belongs to no known record, so it is
   // neither counted nor invalidated by record.
   assign check_data_bad = check_q && !check_tag_bad && (word_failed != '0);
+  assign check_data_good = check_q && !check_tag_bad && (word_failed == '0);
 
   assign check_set = check_set_q;
   assign check_way = check_way_q;
-  assign check_record = {check_tag_q, check_set_q};
+  // Two channels interleave records by bit 0, which the tag keeps
+  if (CHANNELS > 1) begin : g_interleaved
+    assign check_record = {check_tag_q[LINE_TAG_BITS-1:1], check_set_q, check_tag_q[0]};
+  end else begin : g_linear
+    assign check_record = {check_tag_q, check_set_q};
+  end
 
 endmodule

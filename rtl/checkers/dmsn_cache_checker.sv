@@ -5,67 +5,107 @@
 module dmsn_cache_checker
   import dmsn_pkg::*;
 #(
-    parameter int WAITS   = 2 * FILLS,
+    parameter int WAITS   = 4 * FILLS,
     parameter int REPAIRS = 8
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               cache_init_done,
-    input logic         [                1:0] tracker_cache_valid,
-    input lookup_t      [                1:0] tracker_cache_lookup,
-    input logic                               cache_tracker_ready,
-    input record_lane_t [                1:0] cache_compare_lane,
-    input logic                               command_cache_invalidate_valid,
-    input record_t                            command_cache_invalidate_record,
-    input logic                               cache_command_invalidate_ready,
-    input logic                               cache_axi_valid,
-    input logic         [      FILL_BITS-1:0] cache_axi_id,
-    input record_t                            cache_axi_record,
-    input logic                               axi_cache_ready,
-    input logic                               axi_cache_valid,
-    input logic         [      FILL_BITS-1:0] axi_cache_id,
-    input logic         [          FILLS-1:0] fill_valid_q,
-    input logic         [          FILLS-1:0] fill_issued_q,
-    input logic         [          FILLS-1:0] fill_returned_q,
-    input logic         [          FILLS-1:0] fill_stale_q,
-    input logic         [          FILLS-1:0] fill_error_q,
-    input logic         [          WAITS-1:0] wait_valid_q,
-    input logic         [                1:0] s1_valid_q,
-    input logic         [                1:0] s2_valid_q,
-    input logic                               install,
-    input logic         [      FILL_BITS-1:0] s1_fill_q,
-    input logic         [                1:0] lane_alloc,
-    input logic         [                1:0] lane_miss,
-    input logic         [      FILL_BITS-1:0] lane_fill_0,
-    input logic         [      FILL_BITS-1:0] lane_fill_1,
-    input logic         [  $clog2(WAITS)-1:0] lane_wait_0,
-    input logic         [  $clog2(WAITS)-1:0] lane_wait_1,
-    input logic         [     CACHE_WAYS-1:0] way_hit_0,
-    input logic         [     CACHE_WAYS-1:0] way_hit_1,
-    input logic         [$clog2(FILLS+1)-1:0] fill_free_q,
-    input logic         [$clog2(WAITS+1)-1:0] wait_free_q,
-    input logic                               lookup_s1,
-    input logic                               replay_s1,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        cache_init_done,
+    input logic         [         1:0] tracker_cache_valid,
+    input lookup_t      [         1:0] tracker_cache_lookup,
+    input logic                        cache_tracker_ready,
+    input record_lane_t [         1:0] cache_compare_lane,
+    input logic                        command_cache_invalidate_valid,
+    input record_t                     command_cache_invalidate_record,
+    input logic                        cache_command_invalidate_ready,
+    input logic         [CHANNELS-1:0] cache_axi_valid,
+    input fill_id_t     [CHANNELS-1:0] cache_axi_id,
+    input record_t      [CHANNELS-1:0] cache_axi_record,
+    input logic         [CHANNELS-1:0] axi_cache_ready,
+    input logic         [CHANNELS-1:0] axi_cache_valid,
+    input fill_id_t     [CHANNELS-1:0] axi_cache_id,
 
-    // Tag store
-    input logic    [            $clog2(CACHE_SETS)-1:0] sweep_set_q,
-    input logic                                         sweep_active_q,
-    input logic    [RECORD_BITS-$clog2(CACHE_SETS)-1:0] tag_q         [CACHE_SETS][CACHE_WAYS],
-    input logic    [                    CACHE_WAYS-1:0] tag_valid_q   [CACHE_SETS],
-    input logic    [                    CACHE_WAYS-1:0] tag_parity_q  [CACHE_SETS],
-    input logic    [                               1:0] lane_probe,
-    input logic    [                               1:0] lane_lookup,
-    input logic    [            $clog2(CACHE_SETS)-1:0] probe_set_0,
-    input logic    [            $clog2(CACHE_SETS)-1:0] probe_set_1,
-    input logic    [                    CACHE_WAYS-1:0] way_bad_0,
-    input logic    [                    CACHE_WAYS-1:0] way_bad_1,
-    input logic                                         invalidate_hit,
-    input logic    [            $clog2(CACHE_WAYS)-1:0] hit_way_0,
-    input logic    [            $clog2(CACHE_WAYS)-1:0] install_way,
-    input logic                                         invalidate_s1,
-    input logic                                         s1_command_q,
-    input logic                                         s1_retry_q,
-    input lookup_t                                      s1_lookup_0,
+    // Fill tables
+    input logic [CHANNELS-1:0][FILLS-1:0] fill_valid,
+    input logic [CHANNELS-1:0][FILLS-1:0] fill_issued,
+    input logic [CHANNELS-1:0][FILLS-1:0] fill_returned,
+    input logic [CHANNELS-1:0][FILLS-1:0] fill_started,
+    input logic [CHANNELS-1:0][FILLS-1:0] fill_stale,
+    input logic [CHANNELS-1:0][FILLS-1:0] fill_error,
+    input logic [CHANNELS*FILLS-1:0] fills_valid,
+    input logic [CHANNELS*FILLS-1:0] fills_stale,
+    input logic [CHANNELS-1:0][$clog2(FILLS+1)-1:0] fill_free,
+    input logic [CHANNELS-1:0][$clog2(FILLS+1)-1:0] request_count,
+    input logic [CHANNELS-1:0] complete,
+    input logic [1:0][FILLS-1:0] lane_match,
+    input logic [1:0] lane_channel,
+    input logic [1:0] lane_alloc,
+    input logic [1:0] lane_park,
+    input logic [1:0] lane_join,
+    input logic [1:0] lane_miss,
+    input logic [1:0] lane_merge,
+    input fill_id_t lane_fill_0,
+    input fill_id_t lane_fill_1,
+    input logic [1:0] merge_start,
+
+    // Wait lists and re-entries
+    input logic [CHANNELS-1:0][$clog2(CHANNEL_WAITS+1)-1:0] park_count,
+    input logic [CHANNELS-1:0][1:0] park_push,
+    input logic [CHANNELS-1:0] park_pop,
+    input logic [CHANNELS-1:0] park_valid,
+    input logic [CHANNELS-1:0][$clog2(FILLS+1)-1:0] fills_in_flight,
+    input logic [CHANNELS-1:0][$clog2(CHANNEL_WAITS+1)-1:0] parked_count,
+    input logic [CHANNELS-1:0][1:0] park_pushes,
+    input logic [CHANNELS-1:0] reentry_ready,
+    input logic reentry_take,
+    input logic s1_reentry_q,
+    input logic s1_retry_q,
+
+    // Waiting pool, completions and replay
+    input logic [WAITS-1:0] wait_valid,
+    input logic [$clog2(WAITS+1)-1:0] wait_free,
+    input logic [$clog2(WAITS)-1:0] lane_wait_0,
+    input logic [$clog2(WAITS)-1:0] lane_wait_1,
+    input logic [1:0] completion_push,
+    input logic [$clog2(CHANNELS*FILLS+1)-1:0] completion_count,
+    input logic completion_valid,
+    input logic replay_take,
+    input logic [$clog2(WAITS)-1:0] replay_entry,
+    input logic replay_start,
+    input logic [$clog2(CHANNELS*FILLS)-1:0] replay_fill,
+    input record_t replay_record,
+    input logic [$clog2(CHANNELS*FILLS)-1:0] s1_fill_q,
+    input logic [1:0] s1_valid_q,
+    input logic [1:0] s2_valid_q,
+    input logic install,
+    input logic [CACHE_WAYS-1:0] way_hit_0,
+    input logic [CACHE_WAYS-1:0] way_hit_1,
+    input logic [1:0] hit,
+    input logic lookup_s1,
+    input logic replay_s1,
+
+    // Tag store and way health
+    input logic [$clog2(CACHE_SETS)-1:0] sweep_set_q,
+    input logic sweep_active_q,
+    input logic [RECORD_BITS-$clog2(CACHE_SETS)-1:0] tag_q[CACHE_SETS][CACHE_WAYS],
+    input logic [CACHE_WAYS-1:0] tag_valid_q[CACHE_SETS],
+    input logic [CACHE_WAYS-1:0] tag_parity_q[CACHE_SETS],
+    input logic [CACHE_WAYS-1:0] retired_q[CACHE_SETS],
+    input logic [1:0] lane_probe,
+    input logic [1:0] lane_lookup,
+    input logic [$clog2(CACHE_SETS)-1:0] probe_set_0,
+    input logic [$clog2(CACHE_SETS)-1:0] probe_set_1,
+    input logic [CACHE_WAYS-1:0] way_bad_0,
+    input logic [CACHE_WAYS-1:0] way_bad_1,
+    input logic invalidate_hit,
+    input logic [$clog2(CACHE_WAYS)-1:0] hit_way_0,
+    input logic [$clog2(CACHE_WAYS)-1:0] install_way,
+    input logic invalidate_s1,
+    input logic s1_command_q,
+    input lookup_t s1_lookup_0,
+    input logic [1:0] lane_retire,
+    input logic scrub_retire,
+    input cache_retired_t cache_regs_retired,
 
     // Data checks and repairs
     input logic [1:0] first_failed,
@@ -94,13 +134,18 @@ module dmsn_cache_checker
     input parity_event_t cache_regs_parity_event
 );
 
-  localparam int FLIGHT_BITS = $clog2(WAITS + REPAIRS + 8);
+  localparam int FLIGHT_BITS = $clog2(WAITS + CHANNELS * CHANNEL_WAITS + REPAIRS + 8);
   localparam int SET_BITS = $clog2(CACHE_SETS);
   localparam int WAY_BITS = $clog2(CACHE_WAYS);
+  localparam int FILL_SLOTS = CHANNELS * FILLS;
 
   // Queued repairs stay within what the lookups in s1 and s2 and the scrub
-  // check can add once new lookups are held back
+  // check can add once new lookups and re-entries are held back
   localparam int REPAIR_BOUND = 6;
+
+  // A re-entry waits at most for the replays, repairs and commands ahead of
+  // it. The bound is loose, to hold for every build.
+  localparam int REENTRY_WAIT_LIMIT = 4 * FILL_SLOTS * 2 + 64;
 
   typedef logic [SET_BITS-1:0] set_t;
   typedef logic [WAY_BITS-1:0] way_t;
@@ -139,15 +184,105 @@ module dmsn_cache_checker
       .payload(command_cache_invalidate_record)
   );
 
-  dmsn_handshake_checker #(
-      .WIDTH(FILL_BITS + RECORD_BITS)
-  ) u_fill_checker (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (cache_axi_valid),
-      .ready  (axi_cache_ready),
-      .payload({cache_axi_id, cache_axi_record})
-  );
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    dmsn_handshake_checker #(
+        .WIDTH(FILL_BITS + RECORD_BITS)
+    ) u_fill_checker (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (cache_axi_valid[channel]),
+        .ready  (axi_cache_ready[channel]),
+        .payload({cache_axi_id[channel], cache_axi_record[channel]})
+    );
+
+    // Every fill ID of a channel is out at most once
+    return_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      axi_cache_valid[channel] |-> fill_valid[channel][axi_cache_id[channel]]
+                                   && fill_issued[channel][axi_cache_id[channel]]
+                                   && !fill_returned[channel][axi_cache_id[channel]]);
+
+    request_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cache_axi_valid[channel] |-> fill_valid[channel][cache_axi_id[channel]]
+                                   && fill_issued[channel][cache_axi_id[channel]]
+                                   && !fill_returned[channel][cache_axi_id[channel]]);
+
+    // Two channels interleave records by bit 0
+    if (CHANNELS > 1) begin : g_interleaved
+      request_on_own_channel :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cache_axi_valid[channel] |-> cache_axi_record[channel][0] == (channel != 0));
+    end
+
+    fill_free_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(fill_free[channel]) == FILLS - $countones(
+        fill_valid[channel]
+    ));
+
+    // Queued requests are the valid fills not yet issued, one of them
+    // possibly in the request register
+    requests_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(request_count[channel]) == $countones(
+        fill_valid[channel] & ~fill_issued[channel]
+    ));
+
+    started_after_return :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_started[channel] & ~fill_returned[channel] & fill_valid[channel]) == '0);
+
+    // Wait list
+    parked_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(park_count[channel]) + int'(park_push[channel][0]) + int'(park_push[channel][1])
+      - int'(park_pop[channel]) <= CHANNEL_WAITS);
+
+    park_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) park_pop[channel] |-> park_valid[channel]);
+
+    park_valid_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid[channel] == (park_count[channel] != '0));
+
+    // Nothing waits on a list while its channel has free entries for long
+    logic [$clog2(REENTRY_WAIT_LIMIT+1)-1:0] waited_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waited_q <= '0;
+      end else if (park_pop[channel] || park_count[channel] == '0) begin
+        waited_q <= '0;
+      end else if (fill_free[channel] != '0 && int'(waited_q) < REENTRY_WAIT_LIMIT) begin
+        waited_q <= waited_q + 1'b1;
+      end
+    end
+
+    parked_reenter :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(waited_q) < REENTRY_WAIT_LIMIT);
+
+    park_on_full_table :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      park_push[channel] != '0 && fill_free[channel] == '0);
+
+    park_list_full :
+    cover property (@(posedge clk) disable iff (!rst_n) int'(park_count[channel]) == CHANNEL_WAITS);
+
+    two_parked_in_one_cycle :
+    cover property (@(posedge clk) disable iff (!rst_n) park_push[channel] == 2'b11);
+
+    reentry_taken :
+    cover property (@(posedge clk) disable iff (!rst_n) park_pop[channel]);
+
+    // Probe nets
+    probes_agree :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(fills_in_flight[channel]) == $countones(
+        fill_valid[channel]
+    ) && parked_count[channel] == park_count[channel] && int'(park_pushes[channel]) == $countones(
+        park_push[channel]
+    ));
+  end
 
   ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -171,45 +306,72 @@ module dmsn_cache_checker
   ));
 
   // ==========================================================================
-  // Fill table
+  // Fill tables and allocation
   // ==========================================================================
 
-  return_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    axi_cache_valid |-> fill_valid_q[axi_cache_id] && fill_issued_q[axi_cache_id]
-                        && !fill_returned_q[axi_cache_id]);
+  logic [FILL_BITS-1:0] s1_id;
+  logic                 s1_channel;
 
-  request_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cache_axi_valid |-> fill_valid_q[cache_axi_id] && fill_issued_q[cache_axi_id]
-                        && !fill_returned_q[cache_axi_id]);
+  assign s1_id = s1_fill_q[FILL_BITS-1:0];
+  assign s1_channel = (CHANNELS > 1) ? s1_fill_q[$clog2(FILL_SLOTS)-1] : 1'b0;
 
   install_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-    install |-> fill_valid_q[s1_fill_q] && !fill_stale_q[s1_fill_q] && !fill_error_q[s1_fill_q]);
+    install |-> fill_valid[s1_channel][s1_id] && !fill_stale[s1_channel][s1_id]
+                && !fill_error[s1_channel][s1_id]);
+
+  install_not_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install |-> !retired_q[probe_set_0][install_way]);
+
+  // At most one fill of a channel takes merges for a record
+  merge_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      lane_match[0]
+  ) && $onehot0(
+      lane_match[1]
+  ));
 
   alloc_free_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (lane_alloc[0] |-> !fill_valid_q[lane_fill_0]) and (lane_alloc[1] |-> !fill_valid_q[lane_fill_1]));
+    (lane_alloc[0] |-> !fill_valid[lane_channel[0]][lane_fill_0])
+    and (lane_alloc[1] |-> !fill_valid[lane_channel[1]][lane_fill_1]));
 
   alloc_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) &lane_alloc |-> lane_fill_0 != lane_fill_1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &lane_alloc && lane_channel[0] == lane_channel[1] |-> lane_fill_0 != lane_fill_1);
+
+  lane_outcome_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lane_park & lane_join) == '0 && (lane_park | lane_join) == lane_miss);
+
+  // Re-entries and retries find their fill entry free
+  reentry_never_parks :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_reentry_q || s1_retry_q) |-> !lane_park[0]);
+
+  // A lookup allocates only when nobody of its channel is parked
+  alloc_behind_nobody :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lane_alloc[0] && !s1_reentry_q && !s1_retry_q |-> park_count[lane_channel[0]] == '0)
+    and (lane_alloc[1] |-> park_count[lane_channel[1]] == '0));
+
+  reentry_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_reentry_q |-> lookup_s1 && s1_valid_q == 2'b01);
+
+  reentry_behind_repairs :
+  assert property (@(posedge clk) disable iff (!rst_n) reentry_take |-> repair_count == '0);
 
   wait_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (lane_miss[0] |-> !wait_valid_q[lane_wait_0]) and (lane_miss[1] |-> !wait_valid_q[lane_wait_1]));
+    (lane_join[0] |-> !wait_valid[lane_wait_0]) and (lane_join[1] |-> !wait_valid[lane_wait_1]));
 
   wait_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) &lane_miss |-> lane_wait_0 != lane_wait_1);
-
-  fill_free_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_free_q) == FILLS - $countones(
-      fill_valid_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) &lane_join |-> lane_wait_0 != lane_wait_1);
 
   wait_free_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(wait_free_q) == WAITS - $countones(
-      wait_valid_q
+  assert property (@(posedge clk) disable iff (!rst_n) int'(wait_free) == WAITS - $countones(
+      wait_valid
   ));
 
   one_way_per_record :
@@ -220,11 +382,59 @@ module dmsn_cache_checker
   ));
 
   // ==========================================================================
+  // Completions
+  // ==========================================================================
+
+  // Queued completions are the returned fills whose replay has not started
+  logic [FILL_SLOTS-1:0] waiting_replay;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      waiting_replay[channel*FILLS+:FILLS] = fill_valid[channel] & fill_returned[channel]
+                                           & ~fill_started[channel];
+    end
+  end
+
+  // The flat views that the top-level checker reads
+  logic [FILL_SLOTS-1:0] valid_flat;
+  logic [FILL_SLOTS-1:0] stale_flat;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      valid_flat[channel*FILLS+:FILLS] = fill_valid[channel];
+      stale_flat[channel*FILLS+:FILLS] = fill_stale[channel];
+    end
+  end
+
+  flat_views_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fills_valid == valid_flat && fills_stale == stale_flat);
+
+  completions_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(completion_count) == $countones(
+      waiting_replay
+  ));
+
+  completion_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(completion_count) + int'(completion_push[0]) + int'(completion_push[1]) <= FILL_SLOTS);
+
+  replay_of_completed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_start |-> completion_valid && waiting_replay[replay_fill]);
+
+  replay_of_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_take |-> wait_valid[replay_entry]);
+
+  merge_start_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_start != '0 |-> replay_start);
+
+  // ==========================================================================
   // Lookup conservation
   // ==========================================================================
 
-  // Every accepted lane is waiting, in the pipeline or on the output, until
-  // it leaves on cache_compare_lane exactly once.
+  // Every accepted lane is waiting, parked, in the pipeline or on the output,
+  // until it leaves on cache_compare_lane exactly once.
   logic [FLIGHT_BITS-1:0] flight_q;
   logic [FLIGHT_BITS-1:0] flight_held;
   logic [            1:0] accepted;
@@ -248,8 +458,11 @@ module dmsn_cache_checker
   end
 
   always_comb begin
-    flight_held = FLIGHT_BITS'(unsigned'($countones(wait_valid_q))) +
+    flight_held = FLIGHT_BITS'(unsigned'($countones(wait_valid))) +
         FLIGHT_BITS'(unsigned'($countones(s2_valid_q))) + FLIGHT_BITS'(leaving) + retries_q;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      flight_held = flight_held + FLIGHT_BITS'(park_count[channel]);
+    end
     if (lookup_s1) begin
       flight_held = flight_held + FLIGHT_BITS'(unsigned'($countones(s1_valid_q)));
     end
@@ -339,6 +552,10 @@ module dmsn_cache_checker
   tag_written_even :
   assert property (@(posedge clk) disable iff (!rst_n) !written_odd);
 
+  retired_never_hits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((retired_q[probe_set_0] & way_hit_0) == '0) && ((retired_q[probe_set_1] & way_hit_1) == '0));
+
   tag_bad_misses :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((way_bad_0 & way_hit_0) == '0) && ((way_bad_1 & way_hit_1) == '0));
@@ -384,7 +601,7 @@ module dmsn_cache_checker
 
   scrub_reads_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_read |-> tag_valid_q[scrub_set][scrub_way]);
+    scrub_read |-> tag_valid_q[scrub_set][scrub_way] && !retired_q[scrub_set][scrub_way]);
 
   scrub_check_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) (scrub_tag_bad || scrub_data_bad) |-> $past(
@@ -454,7 +671,8 @@ module dmsn_cache_checker
     s1_retry_q |-> lookup_s1 && s1_valid_q == 2'b01);
 
   retry_ahead_of_lookups :
-  assert property (@(posedge clk) disable iff (!rst_n) repair_count != '0 |-> !cache_tracker_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    repair_count != '0 |-> !cache_tracker_ready && !reentry_take);
 
   failure_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) (first_failed & hard_failed) == '0);
@@ -467,33 +685,85 @@ module dmsn_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cache_regs_parity_event.valid));
 
   // ==========================================================================
+  // Retired ways
+  // ==========================================================================
+
+  retire_on_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lane_retire[0] |-> first_failed[0] || hard_failed[0])
+    and (lane_retire[1] |-> first_failed[1] || hard_failed[1])
+    and (scrub_retire |-> scrub_data_bad));
+
+  retired_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 cache_regs_retired.count == $past(
+      cache_regs_retired.count
+  ) + 16'($past(
+      lane_retire[0]
+  )) + 16'($past(
+      lane_retire[1]
+  )) + 16'($past(
+      scrub_retire
+  )));
+
+  retire_logged_hard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lane_retire != '0 || scrub_retire) |=> cache_regs_parity_event.valid
+                                            && cache_regs_parity_event.kind == PARITY_HARD);
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
   // A fill turns stale only when an invalidation names its record
-  logic [FILLS-1:0] stale_before_q;
-  logic [FILLS-1:0] turned_stale;
+  logic [CHANNELS-1:0][FILLS-1:0] stale_before_q;
+  logic [CHANNELS-1:0][FILLS-1:0] turned_stale;
+  logic [CHANNELS-1:0][FILLS-1:0] returned_all;
 
   always_ff @(posedge clk) begin
-    stale_before_q <= fill_stale_q;
+    stale_before_q <= fill_stale;
   end
 
-  assign turned_stale = fill_valid_q & fill_stale_q & ~stale_before_q;
+  assign turned_stale = fill_valid & fill_stale & ~stale_before_q;
+  assign returned_all = fill_returned;
 
   miss_merged :
-  cover property (@(posedge clk) disable iff (!rst_n) lane_miss[0] && !lane_alloc[0]);
+  cover property (@(posedge clk) disable iff (!rst_n) lane_merge[0]);
 
   invalidate_waited_line :
-  cover property (@(posedge clk) disable iff (!rst_n) (turned_stale & ~fill_returned_q) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (turned_stale & ~returned_all) != '0);
 
   invalidate_returned_fill :
-  cover property (@(posedge clk) disable iff (!rst_n) (turned_stale & fill_returned_q) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (turned_stale & returned_all) != '0);
 
   fill_table_full :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_free_q == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) fill_free[0] == '0);
 
-  fill_error :
-  cover property (@(posedge clk) disable iff (!rst_n) (fill_valid_q & fill_error_q) != '0);
+  fill_error_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) (fill_valid & fill_error) != '0);
+
+  reentry_hits :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_reentry_q && hit[0]);
+
+  reentry_merges :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_reentry_q && lane_merge[0]);
+
+  reentry_allocates :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_reentry_q && lane_alloc[0]);
+
+  merge_at_install_start :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_start != '0);
+
+  invalidation_at_install_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    replay_start && invalidate_s1 && s1_lookup_0.record == replay_record);
+
+  if (CHANNELS > 1) begin : g_two_channels
+    both_channels_complete :
+    cover property (@(posedge clk) disable iff (!rst_n) complete == '1);
+  end
+
+  way_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_retire != '0 || scrub_retire);
 
   tag_failure_on_lookup :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -565,7 +835,7 @@ module dmsn_cache_checker
                   || (lane_lookup[1] && probe_set_1 == scrub_set && way_hit_1[scrub_way])));
 
   retry_waits_for_fill :
-  cover property (@(posedge clk) disable iff (!rst_n) repair_invalidated && fill_free_q == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) repair_invalidated && fill_free[0] == '0);
 
   repairs_queued :
   cover property (@(posedge clk) disable iff (!rst_n) int'(repair_count) >= 3);
@@ -595,26 +865,57 @@ bind dmsn_cache dmsn_cache_checker #(
     .axi_cache_ready                (axi_cache_ready),
     .axi_cache_valid                (axi_cache_valid),
     .axi_cache_id                   (axi_cache_id),
-    .fill_valid_q                   (fill_valid_q),
-    .fill_issued_q                  (fill_issued_q),
-    .fill_returned_q                (fill_returned_q),
-    .fill_stale_q                   (fill_stale_q),
-    .fill_error_q                   (fill_error_q),
-    .wait_valid_q                   (wait_valid_q),
+    .fill_valid                     (channel_valid),
+    .fill_issued                    (channel_issued),
+    .fill_returned                  (channel_returned),
+    .fill_started                   (channel_started),
+    .fill_stale                     (channel_stale),
+    .fill_error                     (channel_error),
+    .fills_valid                    (fills_valid),
+    .fills_stale                    (fills_stale),
+    .fill_free                      (fill_free),
+    .request_count                  (request_count),
+    .complete                       (complete),
+    .lane_match                     (lane_match),
+    .lane_channel                   ({lane_channel[1][0], lane_channel[0][0]}),
+    .lane_alloc                     (lane_alloc),
+    .lane_park                      (lane_park),
+    .lane_join                      (lane_join),
+    .lane_miss                      (lane_miss),
+    .lane_merge                     (lane_merge),
+    .lane_fill_0                    (lane_fill[0]),
+    .lane_fill_1                    (lane_fill[1]),
+    .merge_start                    (merge_start),
+    .park_count                     (park_count),
+    .park_push                      (park_push),
+    .park_pop                       (park_pop),
+    .park_valid                     (park_valid),
+    .fills_in_flight                (fills_in_flight),
+    .parked_count                   (parked_count),
+    .park_pushes                    (park_pushes),
+    .reentry_ready                  (reentry_ready),
+    .reentry_take                   (reentry_take),
+    .s1_reentry_q                   (s1_reentry_q),
+    .s1_retry_q                     (s1_retry_q),
+    .wait_valid                     (wait_valid),
+    .wait_free                      (wait_free),
+    .lane_wait_0                    (lane_wait[0]),
+    .lane_wait_1                    (lane_wait[1]),
+    .completion_push                (completion_push),
+    .completion_count               (completion_count),
+    .completion_valid               (completion_valid),
+    .replay_take                    (replay_take),
+    .replay_entry                   (replay_entry),
+    .replay_start                   (replay_start),
+    .replay_fill                    (replay_fill),
+    .replay_record                  (replay_lookup.record),
+    .s1_fill_q                      (s1_fill_q),
     .s1_valid_q                     (s1_valid_q),
     .s2_valid_q                     (s2_valid_q),
     .install                        (install),
-    .s1_fill_q                      (s1_fill_q),
-    .lane_alloc                     (lane_alloc),
-    .lane_miss                      (lane_miss),
-    .lane_fill_0                    (lane_fill[0]),
-    .lane_fill_1                    (lane_fill[1]),
-    .lane_wait_0                    (lane_wait[0]),
-    .lane_wait_1                    (lane_wait[1]),
     .way_hit_0                      (way_hit[0]),
     .way_hit_1                      (way_hit[1]),
-    .fill_free_q                    (fill_free_q),
-    .wait_free_q                    (wait_free_q),
+    .hit                            (hit),
     .lookup_s1                      (s1_op_q == OP_LOOKUP),
     .replay_s1                      (replay_s1),
     .sweep_set_q                    (sweep_set_q),
@@ -622,6 +923,7 @@ bind dmsn_cache dmsn_cache_checker #(
     .tag_q                          (tag_q),
     .tag_valid_q                    (tag_valid_q),
     .tag_parity_q                   (tag_parity_q),
+    .retired_q                      (u_health.retired_q),
     .lane_probe                     (lane_probe),
     .lane_lookup                    (lane_lookup),
     .probe_set_0                    (probe_set[0]),
@@ -633,8 +935,10 @@ bind dmsn_cache dmsn_cache_checker #(
     .install_way                    (install_way),
     .invalidate_s1                  (invalidate_s1),
     .s1_command_q                   (s1_command_q),
-    .s1_retry_q                     (s1_retry_q),
     .s1_lookup_0                    (s1_lookup_q[0]),
+    .lane_retire                    (lane_retire),
+    .scrub_retire                   (scrub_retire),
+    .cache_regs_retired             (cache_regs_retired),
     .first_failed                   (first_failed),
     .hard_failed                    (hard_failed),
     .repair_count                   (repair_count),

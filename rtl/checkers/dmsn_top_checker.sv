@@ -20,8 +20,8 @@ module dmsn_top_checker
     input counter_steps_t                      command_counts,
     input engine_status_t                      command_regs_status,
     input filter_map_t                         ingress_command_map_active,
-    input logic           [         FILLS-1:0] fill_valid_q,
-    input logic           [         FILLS-1:0] fill_stale_q,
+    input logic           [CHANNELS*FILLS-1:0] fill_valid_q,
+    input logic           [CHANNELS*FILLS-1:0] fill_stale_q,
     input logic                                rebuilding,
     input logic                                key_flush,
     input logic                                s_axis_tvalid,
@@ -57,7 +57,7 @@ module dmsn_top_checker
   logic executing_q;
   logic front_busy;
   logic fill_turned_stale;
-  logic [FILLS-1:0] stale_before_q;
+  logic [CHANNELS*FILLS-1:0] stale_before_q;
 
   always_ff @(posedge clk or negedge reset_n) begin
     if (!reset_n) begin
@@ -302,8 +302,8 @@ bind dmsn_top dmsn_top_checker u_top_checker (
     .command_counts            (command_counts),
     .command_regs_status       (command_regs_status),
     .ingress_command_map_active(ingress_command_map_active),
-    .fill_valid_q              (u_cache.fill_valid_q),
-    .fill_stale_q              (u_cache.fill_stale_q),
+    .fill_valid_q              (u_cache.fills_valid),
+    .fill_stale_q              (u_cache.fills_stale),
     .rebuilding                (u_command.rebuilding_q),
     .key_flush                 (regs_command_key_flush),
     .s_axis_tvalid             (s_axis_tvalid),

@@ -7,27 +7,33 @@ import random
 
 from cocotb.triggers import ReadOnly, RisingEdge
 
-# Build figures from the package, keyed by the width of lookup_t:
-# tracker entry bits, packet tag bits, cache sets and fills
+# Build figures from the package, keyed by the width of lookup_t: tracker
+# entry bits, packet tag bits, cache sets, fills per channel, channels and
+# the depth of each channel's wait list
 BUILDS = {
-    49: (7, 9, 256, 32),
-    45: (5, 7, 64, 16),
-    40: (3, 4, 4, 4),
+    49: (7, 9, 256, 64, 2, 32),
+    45: (5, 7, 64, 16, 1, 8),
+    40: (3, 4, 4, 4, 2, 4),
 }
 POS_BITS = 14
 CLASS_BITS = 3
 RECORD_BITS = 16
-ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS = BUILDS[45]
+ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS, CHANNELS, CHANNEL_WAITS = BUILDS[45]
 
 
 def select_build(lookup_bits):
-    global ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS
-    ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS = BUILDS[lookup_bits]
+    global ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS, CHANNELS, CHANNEL_WAITS
+    ENTRY_BITS, TAG_BITS, CACHE_SETS, FILLS, CHANNELS, CHANNEL_WAITS = BUILDS[lookup_bits]
+
+
+def channel_of(record):
+    return record & 1 if CHANNELS > 1 else 0
+
 
 RECORD_BYTES = 128
 KEPT_BYTES = 96
 BEAT_BYTES = 32
-RING_ID = 63
+RING_ID = 127
 HIT_LATENCY = 3
 
 CACHE_WAYS = 4
@@ -81,8 +87,9 @@ def record_bytes(record, version):
 class Dram:
     """Record table in DRAM that answers reads out of order."""
 
-    def __init__(self, base, rnd, latency=(100, 400)):
-        self.base = base
+    def __init__(self, bases, rnd, latency=(100, 400)):
+        self.bases = bases
+        self.base = bases[0]
         self.rnd = rnd
         self.latency = latency
         self.version = collections.defaultdict(int)
@@ -98,13 +105,42 @@ class Dram:
     def content(self, record, version):
         return record_bytes(record, version)
 
+    def record_at(self, channel, address):
+        """Record read by a fill at address, or None when the address is off
+        the channel's table."""
+        offset = address - self.bases[channel]
+        if offset < 0 or offset % RECORD_BYTES:
+            return None
+        if CHANNELS > 1:
+            return (offset // RECORD_BYTES) * 2 + channel
+        return offset // RECORD_BYTES
+
+
+class Port:
+    """One DRAM channel's AR and R signals, with its bursts in flight."""
+
+    def __init__(self, dut, channel):
+        self.channel = channel
+        self.prefix = "m_axi_" if channel == 0 else "m_axi1_"
+        self.dut = dut
+        self.bursts = []
+        self.beat = None
+        self.active = []
+        self.last_burst = None
+        self.hold_ar = False
+        self.hold_r = False
+
+    def signal(self, name):
+        return getattr(self.dut, self.prefix + name)
+
 
 class CacheBench:
-    def __init__(self, dut, rnd, base=0x0000_0001_FFF0_0000):
+    def __init__(self, dut, rnd, base=0x0000_0001_FFF0_0000, base1=0x0000_0002_0000_0000):
         select_build(len(dut.lookup_0))
         self.dut = dut
         self.rnd = rnd
-        self.dram = Dram(base, rnd)
+        self.dram = Dram([base, base1], rnd)
+        self.ports = [Port(dut, channel) for channel in range(CHANNELS)]
         self.cycle = 0
         self.arready_rate = 0.8
         self.lookups = collections.deque()
@@ -116,8 +152,6 @@ class CacheBench:
         self.responses = []
         self.done_version = collections.defaultdict(int)
         self.requests = []
-        self.bursts = []
-        self.beat = None
         self.completed_errors = collections.defaultdict(list)
         self.counts = collections.Counter()
         self.next_uid = 1
@@ -125,12 +159,16 @@ class CacheBench:
         self.errors = []
         self.invalidate_record = None
         self.interleave = False
-        self.last_burst = None
-        self.active = []
         self.timed = collections.defaultdict(list)
         self.parity_events = []
         self.parity_error_keys = set()
         self.pass_cycles = []
+        self.retired_register = 0
+        self.monitors = []
+
+    @property
+    def bursts(self):
+        return [b for port in self.ports for b in port.bursts]
 
     # ------------------------------------------------------------------
     # Stimulus
@@ -158,7 +196,8 @@ class CacheBench:
 
     def init_inputs(self):
         dut = self.dut
-        dut.table_base.value = self.dram.base
+        dut.table_base.value = self.dram.bases[0]
+        dut.table_base1.value = self.dram.bases[1]
         dut.lookup_valid.value = 0
         dut.lookup_0.value = 0
         dut.lookup_1.value = 0
@@ -168,12 +207,9 @@ class CacheBench:
         dut.ring_valid.value = 0
         dut.ring_addr.value = 0
         dut.ring_len.value = 0
-        dut.m_axi_arready.value = 0
-        dut.m_axi_rvalid.value = 0
-        dut.m_axi_rid.value = 0
-        dut.m_axi_rdata.value = 0
-        dut.m_axi_rresp.value = 0
-        dut.m_axi_rlast.value = 0
+        for prefix in ("m_axi_", "m_axi1_"):
+            for name in ("arready", "rvalid", "rid", "rdata", "rresp", "rlast"):
+                getattr(dut, prefix + name).value = 0
 
     async def run(self):
         dut = self.dut
@@ -207,38 +243,41 @@ class CacheBench:
         if self.invalidate_offer is not None:
             dut.invalidate_record.value = self.invalidate_offer
 
-        dut.m_axi_arready.value = int(self.rnd.random() < self.arready_rate)
-        self.drive_r()
+        for port in self.ports:
+            ready = not port.hold_ar and self.rnd.random() < self.arready_rate
+            port.signal("arready").value = int(ready)
+            self.drive_r(port)
 
-    def drive_r(self):
-        """One beat a cycle. With interleave set, beats of different IDs mix
-        and rvalid has gaps, as AXI allows."""
-        dut = self.dut
-        due = [b for b in self.bursts if b["due"] <= self.cycle
+    def drive_r(self, port):
+        """One beat a cycle on each channel. With interleave set, beats of
+        different IDs mix and rvalid has gaps, as AXI allows."""
+        due = [b for b in port.bursts if b["due"] <= self.cycle
                and b["record"] not in self.dram.hold_records]
+        if port.hold_r:
+            due = []
         if self.interleave:
-            self.beat = None
-            if due and len(self.active) < 4:
+            port.beat = None
+            if due and len(port.active) < 4:
                 burst = self.rnd.choice(due)
-                self.bursts.remove(burst)
-                self.active.append(burst)
-            if self.active and self.rnd.random() < 0.85:
-                burst = self.rnd.choice(self.active)
-                self.beat = [burst, burst["next"]]
-        elif self.beat is None and due:
+                port.bursts.remove(burst)
+                port.active.append(burst)
+            if port.active and self.rnd.random() < 0.85:
+                burst = self.rnd.choice(port.active)
+                port.beat = [burst, burst["next"]]
+        elif port.beat is None and due:
             burst = self.rnd.choice(due)
-            self.bursts.remove(burst)
-            self.beat = [burst, 0]
-        if self.beat is None:
-            dut.m_axi_rvalid.value = 0
+            port.bursts.remove(burst)
+            port.beat = [burst, 0]
+        if port.beat is None:
+            port.signal("rvalid").value = 0
             return
-        burst, index = self.beat
+        burst, index = port.beat
         data = burst["data"][index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
-        dut.m_axi_rvalid.value = 1
-        dut.m_axi_rid.value = burst["id"]
-        dut.m_axi_rdata.value = int.from_bytes(data, "little")
-        dut.m_axi_rresp.value = 2 if burst["error"] else 0
-        dut.m_axi_rlast.value = int(index == burst["len"])
+        port.signal("rvalid").value = 1
+        port.signal("rid").value = burst["id"]
+        port.signal("rdata").value = int.from_bytes(data, "little")
+        port.signal("rresp").value = 2 if burst["error"] else 0
+        port.signal("rlast").value = int(index == burst["len"])
 
     def sample(self):
         dut = self.dut
@@ -271,24 +310,8 @@ class CacheBench:
             if uid0 != uid1:
                 self.errors.append(f"cycle {self.cycle}: two lanes of different candidates")
 
-        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-            self.take_ar()
-
-        if self.beat is not None and int(dut.m_axi_rready.value):
-            burst, index = self.beat
-            burst["next"] = index + 1
-            if self.last_burst is not None and self.last_burst is not burst \
-                    and self.last_burst in self.active:
-                self.counts["interleaved"] += 1
-            self.last_burst = burst
-            if index == burst["len"]:
-                if self.interleave:
-                    self.active.remove(burst)
-                self.beat = None
-                if burst["id"] != RING_ID and burst["error"]:
-                    self.completed_errors[burst["record"]].append(self.cycle)
-            elif not self.interleave:
-                self.beat = [burst, index + 1]
+        for port in self.ports:
+            self.sample_port(port)
 
         if int(dut.ring_data_valid.value):
             self.ring_beats.append((int(dut.ring_data.value), int(dut.ring_last.value),
@@ -296,9 +319,13 @@ class CacheBench:
 
         self.counts["hits"] += int(dut.cache_hits.value)
         self.counts["misses"] += int(dut.cache_misses.value)
-        self.counts["reads"] += int(dut.dram_reads.value)
-        self.counts["errors"] += int(dut.dram_errors.value)
-        self.counts["error_cause"] += int(dut.dram_error_cause.value)
+        self.counts["reads"] += int(dut.dram_reads.value) + int(dut.dram1_reads.value)
+        self.counts["reads1"] += int(dut.dram1_reads.value)
+        self.counts["errors"] += int(dut.dram_errors.value) + int(dut.dram1_errors.value)
+        self.counts["error_cause"] += int(dut.dram_error_cause.value) \
+            + int(dut.dram1_error_cause.value)
+        self.counts["retired"] += int(dut.ways_retired.value)
+        self.retired_register = int(dut.retired_register.value)
         self.counts["tag_parity"] += int(dut.tag_parity_errors.value)
         self.counts["data_parity"] += int(dut.data_parity_errors.value)
         if int(dut.scrub_passes.value):
@@ -306,6 +333,8 @@ class CacheBench:
             self.pass_cycles.append(self.cycle)
         self.counts["corrected"] += int(dut.parity_corrected.value)
         self.counts["hard"] += int(dut.parity_hard.value)
+        for monitor in self.monitors:
+            monitor()
         event = int(dut.parity_event.value)
         if event >> (LOCATION_BITS + 4):
             self.parity_events.append(dict(
@@ -314,24 +343,48 @@ class CacheBench:
                 kind=KIND_NAMES[(event >> LOCATION_BITS) & 3],
                 location=event & ((1 << LOCATION_BITS) - 1)))
 
-    def take_ar(self):
-        dut = self.dut
-        ident = int(dut.m_axi_arid.value)
-        address = int(dut.m_axi_araddr.value)
-        length = int(dut.m_axi_arlen.value)
-        if int(dut.m_axi_arsize.value) != 5 or int(dut.m_axi_arburst.value) != 1 \
-                or int(dut.m_axi_arcache.value) != 3 or int(dut.m_axi_arprot.value) != 0:
+    def sample_port(self, port):
+        if int(port.signal("arvalid").value) and int(port.signal("arready").value):
+            self.take_ar(port)
+        if port.beat is not None and int(port.signal("rready").value):
+            burst, index = port.beat
+            burst["next"] = index + 1
+            if port.last_burst is not None and port.last_burst is not burst \
+                    and port.last_burst in port.active:
+                self.counts["interleaved"] += 1
+            port.last_burst = burst
+            if index == burst["len"]:
+                if self.interleave:
+                    port.active.remove(burst)
+                port.beat = None
+                if burst["record"] is not None:
+                    self.counts[f"completed{port.channel}"] += 1
+                    if burst["error"]:
+                        self.completed_errors[burst["record"]].append(self.cycle)
+            elif not self.interleave:
+                port.beat = [burst, index + 1]
+
+    def take_ar(self, port):
+        ident = int(port.signal("arid").value)
+        address = int(port.signal("araddr").value)
+        length = int(port.signal("arlen").value)
+        if int(port.signal("arsize").value) != 5 or int(port.signal("arburst").value) != 1 \
+                or int(port.signal("arcache").value) != 3 or int(port.signal("arprot").value) != 0:
             self.errors.append(f"cycle {self.cycle}: AR fixed fields wrong")
-        if ident == RING_ID:
+        if ident == RING_ID and port.channel == 0:
             data = b"".join(self.dram.ring.get(address + 32 * i, bytes(32))
                             for i in range(length + 1))
             burst = dict(id=ident, record=None, len=length, data=data,
                          error=address in self.dram.fail_always)
         else:
-            offset = address - self.dram.base
-            if offset % RECORD_BYTES or length != 3 or ident >= FILLS:
-                self.errors.append(f"cycle {self.cycle}: fill AR malformed")
-            record = offset // RECORD_BYTES
+            record = self.dram.record_at(port.channel, address)
+            if record is None or length != 3 or ident >= FILLS:
+                self.errors.append(f"cycle {self.cycle}: fill AR malformed on channel "
+                                   f"{port.channel}: id {ident} address {address:#x}")
+                record = 0
+            if channel_of(record) != port.channel:
+                self.errors.append(f"cycle {self.cycle}: record {record} read on channel "
+                                   f"{port.channel}")
             version = self.dram.version[record]
             error = record in self.dram.fail_always
             if self.dram.fail_next[record]:
@@ -340,10 +393,10 @@ class CacheBench:
             burst = dict(id=ident, record=record, len=length, version=version,
                          data=self.dram.content(record, version), error=error)
             self.requests.append(dict(record=record, id=ident, cycle=self.cycle,
-                                      version=version, error=error))
+                                      version=version, error=error, channel=port.channel))
         burst["due"] = self.cycle + self.rnd.randint(*self.dram.latency)
         burst["next"] = 0
-        self.bursts.append(burst)
+        port.bursts.append(burst)
 
     def check_result(self, lane):
         dut = self.dut
@@ -384,11 +437,29 @@ class CacheBench:
 
     @staticmethod
     def set_of(record):
+        if CHANNELS > 1:
+            return (record >> 1) % CACHE_SETS
         return record % CACHE_SETS
 
     @staticmethod
     def tag_of(record):
+        if CHANNELS > 1:
+            return ((record >> 1) // CACHE_SETS) << 1 | (record & 1)
         return record // CACHE_SETS
+
+    @staticmethod
+    def channel_records(channel, count, start):
+        """Distinct records of one channel, from index start on."""
+        if CHANNELS > 1:
+            return [(start + index) * 2 + channel for index in range(count)]
+        return [start + index for index in range(count)]
+
+    @staticmethod
+    def record_in(set_index, k, channel=0):
+        """The k-th record of a set, on a channel of a two-channel build."""
+        if CHANNELS > 1:
+            return ((set_index + CACHE_SETS * k) << 1) | channel
+        return set_index + CACHE_SETS * k
 
     @staticmethod
     def location(set_index, way, word=0):

@@ -8,6 +8,7 @@ module dmsn_cache_tb
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic [AXI_ADDR_BITS-1:0] table_base,
+    input  logic [AXI_ADDR_BITS-1:0] table_base1,
     output logic                     init_done,
 
     // Lookups
@@ -59,12 +60,34 @@ module dmsn_cache_tb
     input  logic                     m_axi_rvalid,
     output logic                     m_axi_rready,
 
+    // Channel 1, idle in a one-channel build
+    output logic [ AXI1_ID_BITS-1:0] m_axi1_arid,
+    output logic [AXI_ADDR_BITS-1:0] m_axi1_araddr,
+    output logic [              7:0] m_axi1_arlen,
+    output logic [              2:0] m_axi1_arsize,
+    output logic [              1:0] m_axi1_arburst,
+    output logic [              3:0] m_axi1_arcache,
+    output logic [              2:0] m_axi1_arprot,
+    output logic                     m_axi1_arvalid,
+    input  logic                     m_axi1_arready,
+    input  logic [ AXI1_ID_BITS-1:0] m_axi1_rid,
+    input  logic [AXI_DATA_BITS-1:0] m_axi1_rdata,
+    input  logic [              1:0] m_axi1_rresp,
+    input  logic                     m_axi1_rlast,
+    input  logic                     m_axi1_rvalid,
+    output logic                     m_axi1_rready,
+
     // Counter steps
     output logic [COUNT_STEP_BITS-1:0] cache_hits,
     output logic [COUNT_STEP_BITS-1:0] cache_misses,
     output logic [COUNT_STEP_BITS-1:0] dram_reads,
     output logic [COUNT_STEP_BITS-1:0] dram_errors,
+    output logic [COUNT_STEP_BITS-1:0] dram1_reads,
+    output logic [COUNT_STEP_BITS-1:0] dram1_errors,
     output logic                       dram_error_cause,
+    output logic                       dram1_error_cause,
+    output logic [COUNT_STEP_BITS-1:0] ways_retired,
+    output logic [               31:0] retired_register,
 
     // Parity
     input  logic                             scrub_enable,
@@ -76,23 +99,24 @@ module dmsn_cache_tb
     output logic [$bits(parity_event_t)-1:0] parity_event
 );
 
-  lookup_t        [              1:0] tracker_cache_lookup;
-  record_lane_t   [              1:0] cache_compare_lane;
-  logic                               cache_axi_valid;
-  logic           [    FILL_BITS-1:0] cache_axi_id;
-  record_t                            cache_axi_record;
-  logic                               axi_cache_ready;
-  logic                               axi_cache_valid;
-  logic           [    FILL_BITS-1:0] axi_cache_id;
-  logic           [AXI_DATA_BITS-1:0] axi_cache_data;
-  logic                               axi_cache_last;
-  logic                               axi_cache_error;
-  counter_steps_t                     cache_counts;
-  logic                               cache_ingress_fill_pending;
-  counter_steps_t                     axi_counts;
-  causes_t                            axi_causes;
-  causes_t                            cache_causes;
-  parity_event_t                      cache_regs_parity_event;
+  lookup_t        [         1:0]                    tracker_cache_lookup;
+  record_lane_t   [         1:0]                    cache_compare_lane;
+  logic           [CHANNELS-1:0]                    cache_axi_valid;
+  fill_id_t       [CHANNELS-1:0]                    cache_axi_id;
+  record_t        [CHANNELS-1:0]                    cache_axi_record;
+  logic           [CHANNELS-1:0]                    axi_cache_ready;
+  logic           [CHANNELS-1:0]                    axi_cache_valid;
+  fill_id_t       [CHANNELS-1:0]                    axi_cache_id;
+  logic           [CHANNELS-1:0][AXI_DATA_BITS-1:0] axi_cache_data;
+  logic           [CHANNELS-1:0]                    axi_cache_last;
+  logic           [CHANNELS-1:0]                    axi_cache_error;
+  counter_steps_t                                   cache_counts;
+  logic                                             cache_ingress_fill_pending;
+  counter_steps_t [CHANNELS-1:0]                    axi_counts;
+  causes_t        [CHANNELS-1:0]                    axi_causes;
+  causes_t                                          cache_causes;
+  parity_event_t                                    cache_regs_parity_event;
+  cache_retired_t                                   cache_regs_retired;
 
   assign tracker_cache_lookup[0] = lookup_t'(lookup_0);
   assign tracker_cache_lookup[1] = lookup_t'(lookup_1);
@@ -122,22 +146,25 @@ module dmsn_cache_tb
       .cache_counts                   (cache_counts),
       .cache_causes                   (cache_causes),
       .cache_regs_parity_event        (cache_regs_parity_event),
+      .cache_regs_retired             (cache_regs_retired),
       .cache_ingress_fill_pending     (cache_ingress_fill_pending)
   );
 
-  dmsn_axi_read u_axi_read (
+  dmsn_axi_read #(
+      .CHANNEL(0)
+  ) u_axi_read (
       .clk                (clk),
       .rst_n              (rst_n),
       .regs_axi_table_base(table_base),
-      .cache_axi_valid    (cache_axi_valid),
-      .cache_axi_id       (cache_axi_id),
-      .cache_axi_record   (cache_axi_record),
-      .axi_cache_ready    (axi_cache_ready),
-      .axi_cache_valid    (axi_cache_valid),
-      .axi_cache_id       (axi_cache_id),
-      .axi_cache_data     (axi_cache_data),
-      .axi_cache_last     (axi_cache_last),
-      .axi_cache_error    (axi_cache_error),
+      .cache_axi_valid    (cache_axi_valid[0]),
+      .cache_axi_id       (cache_axi_id[0]),
+      .cache_axi_record   (cache_axi_record[0]),
+      .axi_cache_ready    (axi_cache_ready[0]),
+      .axi_cache_valid    (axi_cache_valid[0]),
+      .axi_cache_id       (axi_cache_id[0]),
+      .axi_cache_data     (axi_cache_data[0]),
+      .axi_cache_last     (axi_cache_last[0]),
+      .axi_cache_error    (axi_cache_error[0]),
       .command_axi_valid  (ring_valid),
       .command_axi_addr   (ring_addr),
       .command_axi_len    (ring_len),
@@ -161,9 +188,76 @@ module dmsn_cache_tb
       .m_axi_rlast        (m_axi_rlast),
       .m_axi_rvalid       (m_axi_rvalid),
       .m_axi_rready       (m_axi_rready),
-      .axi_counts         (axi_counts),
-      .axi_causes         (axi_causes)
+      .axi_counts         (axi_counts[0]),
+      .axi_causes         (axi_causes[0])
   );
+
+  if (CHANNELS > 1) begin : g_channel1
+    logic                     ring_ready_unused;
+    logic                     ring_valid_unused;
+    logic [AXI_DATA_BITS-1:0] ring_data_unused;
+    logic                     ring_last_unused;
+    logic                     ring_error_unused;
+
+    dmsn_axi_read #(
+        .CHANNEL(1)
+    ) u_axi_read1 (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .regs_axi_table_base(table_base1),
+        .cache_axi_valid    (cache_axi_valid[1]),
+        .cache_axi_id       (cache_axi_id[1]),
+        .cache_axi_record   (cache_axi_record[1]),
+        .axi_cache_ready    (axi_cache_ready[1]),
+        .axi_cache_valid    (axi_cache_valid[1]),
+        .axi_cache_id       (axi_cache_id[1]),
+        .axi_cache_data     (axi_cache_data[1]),
+        .axi_cache_last     (axi_cache_last[1]),
+        .axi_cache_error    (axi_cache_error[1]),
+        .command_axi_valid  (1'b0),
+        .command_axi_addr   ('0),
+        .command_axi_len    ('0),
+        .axi_command_ready  (ring_ready_unused),
+        .axi_command_valid  (ring_valid_unused),
+        .axi_command_data   (ring_data_unused),
+        .axi_command_last   (ring_last_unused),
+        .axi_command_error  (ring_error_unused),
+        .m_axi_arid         (m_axi1_arid),
+        .m_axi_araddr       (m_axi1_araddr),
+        .m_axi_arlen        (m_axi1_arlen),
+        .m_axi_arsize       (m_axi1_arsize),
+        .m_axi_arburst      (m_axi1_arburst),
+        .m_axi_arcache      (m_axi1_arcache),
+        .m_axi_arprot       (m_axi1_arprot),
+        .m_axi_arvalid      (m_axi1_arvalid),
+        .m_axi_arready      (m_axi1_arready),
+        .m_axi_rid          (m_axi1_rid),
+        .m_axi_rdata        (m_axi1_rdata),
+        .m_axi_rresp        (m_axi1_rresp),
+        .m_axi_rlast        (m_axi1_rlast),
+        .m_axi_rvalid       (m_axi1_rvalid),
+        .m_axi_rready       (m_axi1_rready),
+        .axi_counts         (axi_counts[1]),
+        .axi_causes         (axi_causes[1])
+    );
+
+    assign dram1_reads = axi_counts[1][COUNT_DRAM1_READS];
+    assign dram1_errors = axi_counts[1][COUNT_DRAM1_ERRORS];
+    assign dram1_error_cause = axi_causes[1][CAUSE_DRAM_ERROR];
+  end else begin : g_one_channel
+    assign m_axi1_arid    = '0;
+    assign m_axi1_araddr  = '0;
+    assign m_axi1_arlen   = '0;
+    assign m_axi1_arsize  = '0;
+    assign m_axi1_arburst = '0;
+    assign m_axi1_arcache = '0;
+    assign m_axi1_arprot  = '0;
+    assign m_axi1_arvalid = 1'b0;
+    assign m_axi1_rready  = 1'b0;
+    assign dram1_reads    = '0;
+    assign dram1_errors   = '0;
+    assign dram1_error_cause = 1'b0;
+  end
 
   assign result_valid_0     = cache_compare_lane[0].valid;
   assign result_lookup_0    = cache_compare_lane[0].lookup;
@@ -176,9 +270,11 @@ module dmsn_cache_tb
 
   assign cache_hits         = cache_counts[COUNT_CACHE_HITS];
   assign cache_misses       = cache_counts[COUNT_CACHE_MISSES];
-  assign dram_reads         = axi_counts[COUNT_DRAM_READS];
-  assign dram_errors        = axi_counts[COUNT_DRAM_ERRORS];
-  assign dram_error_cause   = axi_causes[CAUSE_DRAM_ERROR];
+  assign dram_reads         = axi_counts[0][COUNT_DRAM_READS];
+  assign dram_errors        = axi_counts[0][COUNT_DRAM_ERRORS];
+  assign dram_error_cause   = axi_causes[0][CAUSE_DRAM_ERROR];
+  assign ways_retired       = cache_counts[COUNT_CACHE_RETIRED];
+  assign retired_register   = cache_regs_retired;
 
   assign tag_parity_errors  = cache_counts[COUNT_CACHE_TAG_PARITY];
   assign data_parity_errors = cache_counts[COUNT_CACHE_DATA_PARITY];

@@ -2,6 +2,8 @@
 # test_cache.py : record cache and AXI read port against a DRAM model
 # ============================================================================
 
+import collections
+
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -40,8 +42,8 @@ async def drain(bench, limit=4000):
         bench.dut._log.info("outstanding %s, queued %d, bursts %s, cycle %d", bench.outstanding,
                             len(bench.lookups), [(b["id"], b["record"], b["due"]) for b in bench.bursts],
                             bench.cycle)
-        for name in ("fill_valid_q", "fill_issued_q", "fill_returned_q", "fill_started_q",
-                     "wait_valid_q", "walking_q", "fill_free_q", "wait_free_q", "request_valid_q"):
+        for name in ("fills_valid", "fills_in_flight", "parked_count", "wait_valid", "walking",
+                     "wait_free", "completion_count", "request_count"):
             bench.dut._log.info("%s = %s", name, getattr(cache, name).value)
     assert bench.idle(), f"not drained: {len(bench.outstanding)} lookups outstanding"
 
@@ -53,6 +55,8 @@ def finish(bench):
     assert bench.counts["hits"] == hits, f"CACHE_HITS {bench.counts['hits']} against {hits}"
     assert bench.counts["hits"] + bench.counts["misses"] == answered, "hit and miss counts"
     assert bench.counts["reads"] == len(bench.requests), "DRAM_READS"
+    reads1 = sum(1 for r in bench.requests if r["channel"] == 1)
+    assert bench.counts["reads1"] == reads1, "DRAM1_READS"
     error_beats = 4 * sum(1 for r in bench.requests if r["error"])
     assert bench.counts["errors"] == error_beats, "DRAM_ERRORS"
     assert bench.counts["error_cause"] == error_beats, "DRAM_ERROR cause"
@@ -265,7 +269,8 @@ async def random_traffic(dut):
     """Random lookups, updates and error responses over sets that overflow their ways."""
     bench = await setup(dut, 8, cycles=80000)
     random = bench.rnd
-    records = [set_index + cache_bench.CACHE_SETS * k + 128 for set_index in (0, 1, 2, 3) for k in range(6)]
+    records = [bench.record_in(set_index, k + 2, k % 2) for set_index in (0, 1, 2, 3)
+               for k in range(6)]
     for _ in range(1500):
         choice = random.random()
         if choice < 0.03:
@@ -291,6 +296,9 @@ async def random_traffic(dut):
 async def random_interleaved(dut):
     """Random traffic with R beats of different fills interleaved and gaps in rvalid."""
     bench = await setup(dut, 10, cycles=80000)
+    both = []
+    bench.monitors.append(lambda: both.append(bench.cycle)
+                          if int(dut.u_cache.complete.value) == 3 else None)
     bench.interleave = True
     bench.arready_rate = 0.5
     bench.dram.latency = (20, 400)
@@ -314,6 +322,265 @@ async def random_interleaved(dut):
     await drain(bench, limit=8000)
     finish(bench)
     interleaved = bench.counts["interleaved"]
-    dut._log.info("interleaved traffic: %d answers, %d DRAM reads, %d interleaved beats",
-                  len(bench.responses), len(bench.requests), interleaved)
+    dut._log.info("interleaved traffic: %d answers, %d DRAM reads, %d interleaved beats, "
+                  "%d cycles with both channels completing", len(bench.responses),
+                  len(bench.requests), interleaved, len(both))
     assert interleaved > (10 if small_table else 50)
+    if cache_bench.CHANNELS > 1:
+        assert both, "the channels never completed fills in one cycle"
+
+
+# ----------------------------------------------------------------------------
+# Two channels
+# ----------------------------------------------------------------------------
+
+def field(value, channel, width):
+    """One channel's count out of a packed probe net."""
+    return (int(value) >> (channel * width)) & ((1 << width) - 1)
+
+
+def count_width(limit):
+    return limit.bit_length()
+
+
+@cocotb.test()
+async def back_to_back_cold_lines(dut):
+    """Lookups of one cold line on consecutive cycles, on each channel and on
+    both at once, read DRAM once per line."""
+    bench = await setup(dut, 11)
+    bench.arready_rate = 1.0
+    lines = [bench.channel_records(channel, 2, 600)
+             for channel in range(cache_bench.CHANNELS)]
+    keys = []
+    for channel_lines in lines:
+        for _ in range(4):
+            keys += bench.lookup([channel_lines[0]])
+        keys += bench.lookup([channel_lines[0], channel_lines[0]])
+    pairs = [line[1] for line in lines]
+    for _ in range(3):
+        keys += bench.lookup([pairs[0], pairs[-1]])
+    await wait_answers(bench, keys)
+    for channel_lines in lines:
+        for record in channel_lines:
+            reads = reads_of(bench, record)
+            assert len(reads) == 1, f"record {record} read {len(reads)} times"
+            assert reads[0]["channel"] == cache_bench.channel_of(record)
+    for key in keys:
+        answer = result(bench, key)
+        assert answer["error"] == 0 and answer["version"] == 0
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def lookup_at_install_start(dut):
+    """A lookup that merges onto a fill in the cycle the fill's replay starts
+    is served by that fill's walk, on each channel."""
+    bench = await setup(dut, 12)
+    bench.arready_rate = 1.0
+    bench.dram.latency = (120, 120)
+    cache = dut.u_cache
+    forwarded = []
+    bench.monitors.append(lambda: forwarded.append(bench.cycle)
+                          if int(cache.merge_start.value) else None)
+    for channel in range(cache_bench.CHANNELS):
+        records = iter(bench.channel_records(channel, 40, 700))
+        seen = len(forwarded)
+        for offset in range(-4, 10):
+            record = next(records)
+            key = bench.lookup([record])
+            while not reads_of(bench, record):
+                await RisingEdge(dut.clk)
+            ar_cycle = reads_of(bench, record)[0]["cycle"]
+            extra = []
+            bench.timed[ar_cycle + 120 + 4 + offset].append(
+                lambda r=record: extra.extend(bench.lookup([r, r])))
+            await ClockCycles(dut.clk, 140)
+            await wait_answers(bench, key + extra)
+            assert len(reads_of(bench, record)) == 1, f"offset {offset}: second read"
+            for answer in (result(bench, k) for k in key + extra):
+                assert answer["error"] == 0 and answer["version"] == 0
+            hit = bench.lookup([record])
+            await wait_answers(bench, hit)
+            assert result(bench, hit[0])["latency"] == HIT_LATENCY
+        assert len(forwarded) > seen, f"channel {channel}: no merge at an install start"
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def invalidate_at_install_start(dut):
+    """An invalidation in the tag stage in the cycle a fill's replay starts
+    stops the install, on each channel."""
+    bench = await setup(dut, 13)
+    bench.arready_rate = 1.0
+    bench.dram.latency = (120, 120)
+    cache = dut.u_cache
+    met = []
+    mask = (1 << cache_bench.RECORD_BITS) - 1
+
+    def watch():
+        if int(cache.replay_start.value) and int(cache.s1_op_q.value) == cache_bench.OP_INVALIDATE \
+                and int(cache.s1_lookup_q.value) & mask == int(cache.replay_lookup.value) & mask:
+            met.append(int(cache.replay_lookup.value) & mask)
+
+    bench.monitors.append(watch)
+    for channel in range(cache_bench.CHANNELS):
+        records = iter(bench.channel_records(channel, 40, 800))
+        seen = len(met)
+        for offset in range(-4, 8):
+            record = next(records)
+            key = bench.lookup([record])
+            while not reads_of(bench, record):
+                await RisingEdge(dut.clk)
+            ar_cycle = reads_of(bench, record)[0]["cycle"]
+            bench.timed[ar_cycle + 120 + 2 + offset].append(lambda r=record: bench.update(r))
+            await wait_answers(bench, key)
+            while bench.invalidate_busy or bench.invalidations or \
+                    bench.invalidate_offer is not None:
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, 4)
+            check = bench.lookup([record])
+            await wait_answers(bench, check)
+            assert result(bench, check[0])["version"] == 1, f"offset {offset}: old line served"
+        assert len(met) > seen, f"channel {channel}: no invalidation at an install start"
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def full_table_one_channel(dut):
+    """More cold lines on channel 0 than it has fill entries: lookups park,
+    re-enter as entries free, hit, merge or allocate, and every one is
+    answered once while channel 1 keeps serving."""
+    bench = await setup(dut, 14, cycles=120000)
+    bench.dram.latency = (200, 300)
+    cache = dut.u_cache
+    fills = cache_bench.FILLS
+    width = count_width(cache_bench.CHANNEL_WAITS)
+    seen = collections.Counter()
+
+    def watch():
+        parked = field(cache.parked_count.value, 0, width)
+        seen["parked_max"] = max(seen["parked_max"], parked)
+        if int(cache.s1_reentry_q.value) and int(cache.s1_op_q.value) == 1:
+            seen["reentries"] += 1
+            hit = int(cache.hit.value) & 1
+            seen["reentry_hits"] += hit
+            seen["reentry_merges"] += int(cache.lane_merge.value) & 1
+            seen["reentry_allocs"] += int(cache.lane_alloc.value) & 1
+
+    bench.monitors.append(watch)
+    cold = bench.channel_records(0, fills + cache_bench.CHANNEL_WAITS + 8, 1000)
+    other = bench.channel_records(cache_bench.CHANNELS - 1, 6, 1000)
+    keys = []
+    for index, record in enumerate(cold):
+        keys += bench.lookup([record])
+        if index % 2 == 0:
+            keys += bench.lookup([record])
+        if index % 8 == 0 and cache_bench.CHANNELS > 1:
+            keys += bench.lookup([other[(index // 8) % len(other)]])
+    await wait_answers(bench, keys, limit=20000)
+    again = []
+    for record in cold[:4]:
+        again += bench.lookup([record])
+    await wait_answers(bench, again)
+    dut._log.info("full table: %s", dict(seen))
+    assert seen["parked_max"] > 0, "nothing parked"
+    assert seen["reentries"] > 0, "nothing re-entered"
+    assert seen["reentry_allocs"] > 0, "no re-entry allocated"
+    assert seen["reentry_merges"] > 0, "no re-entry merged"
+    for record in cold:
+        assert len(reads_of(bench, record)) >= 1
+    await drain(bench, limit=8000)
+    finish(bench)
+
+
+@cocotb.test()
+async def reentry_hits_installed_line(dut):
+    """Two lookups of one line park behind a full table. The first re-enters
+    and allocates, and the second re-enters when that fill frees its entry,
+    after the install, so it hits."""
+    bench = await setup(dut, 17)
+    bench.arready_rate = 1.0
+    bench.dram.latency = (20, 20)
+    cache = dut.u_cache
+    outcomes = []
+
+    def watch():
+        if int(cache.s1_reentry_q.value) and int(cache.s1_op_q.value) == 1:
+            outcomes.append("hit" if int(cache.hit.value) & 1 else
+                            "merge" if int(cache.lane_merge.value) & 1 else
+                            "alloc" if int(cache.lane_alloc.value) & 1 else "park")
+
+    bench.monitors.append(watch)
+    held = bench.channel_records(0, cache_bench.FILLS, 1300)
+    bench.dram.hold_records.update(held)
+    keys = []
+    for record in held:
+        keys += bench.lookup([record])
+    await ClockCycles(dut.clk, 2 * cache_bench.FILLS + 40)
+    line = bench.channel_records(0, 1, 1400)[0]
+    parked = bench.lookup([line]) + bench.lookup([line])
+    await ClockCycles(dut.clk, 20)
+    assert field(cache.parked_count.value, 0, count_width(cache_bench.CHANNEL_WAITS)) == 2
+    bench.dram.hold_records.discard(held[0])
+    await wait_answers(bench, parked)
+    assert outcomes == ["alloc", "hit"], f"re-entries {outcomes}"
+    assert result(bench, parked[1])["version"] == 0
+    bench.dram.hold_records.clear()
+    await wait_answers(bench, keys)
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def ar_held_on_one_channel(dut):
+    """With channel 0's AR held low, channel 1 serves its lookups; channel 0's
+    are answered once AR is released."""
+    bench = await setup(dut, 15)
+    bench.arready_rate = 1.0
+    held = bench.channel_records(0, 3, 1100)
+    served = bench.channel_records(cache_bench.CHANNELS - 1, 6, 1100)
+    bench.ports[0].hold_ar = True
+    held_keys = []
+    for record in held:
+        held_keys += bench.lookup([record])
+    await ClockCycles(dut.clk, 20)
+    served_keys = []
+    for record in served:
+        served_keys += bench.lookup([record])
+    if cache_bench.CHANNELS > 1:
+        await wait_answers(bench, served_keys)
+        answered = {r["key"] for r in bench.responses}
+        assert not any(k in answered for k in held_keys), "held channel answered"
+        assert int(dut.m_axi_arvalid.value), "held channel shows no request"
+    else:
+        await ClockCycles(dut.clk, 600)
+        assert not bench.responses, "answered with AR held"
+    bench.ports[0].hold_ar = False
+    await wait_answers(bench, held_keys + served_keys)
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def error_on_one_channel(dut):
+    """An error response on one channel answers that fill's lookups with the
+    error and leaves the other channel's lookups alone."""
+    bench = await setup(dut, 16)
+    failing = bench.channel_records(cache_bench.CHANNELS - 1, 1, 1200)[0]
+    healthy = bench.channel_records(0, 2, 1200)[1]
+    bench.dram.fail_next[failing] = 1
+    keys = bench.lookup([failing, healthy]) + bench.lookup([failing]) + bench.lookup([healthy])
+    await wait_answers(bench, keys)
+    for key in keys:
+        answer = result(bench, key)
+        assert answer["error"] == int(answer["record"] == failing), f"{key}: {answer}"
+    again = bench.lookup([failing])
+    await wait_answers(bench, again)
+    assert result(bench, again[0])["error"] == 0
+    errors = [r for r in bench.requests if r["error"]]
+    assert [r["channel"] for r in errors] == [cache_bench.channel_of(failing)]
+    await drain(bench)
+    finish(bench)

@@ -119,9 +119,10 @@ async def tag_parity_both_lanes(dut):
     a cycle."""
     bench = await setup(dut, 23)
     bench.scrub(False)
-    sets = cache_bench.CACHE_SETS
-    first, second = 40 + 2 * sets, 40 + 3 * sets
-    third, fourth = 41 + 2 * sets, 42 + 2 * sets
+    first, second = bench.record_in(40 % cache_bench.CACHE_SETS, 2), \
+        bench.record_in(40 % cache_bench.CACHE_SETS, 3, 1)
+    third, fourth = bench.record_in(41 % cache_bench.CACHE_SETS, 2), \
+        bench.record_in(42 % cache_bench.CACHE_SETS, 2, 1)
     await fetch(bench, first, second, third, fourth)
     set_index = bench.set_of(first)
     free = [w for w in range(cache_bench.CACHE_WAYS) if not bench.tag_entry(set_index, w)[1]]
@@ -345,12 +346,24 @@ async def data_parity_full_fill_table(dut):
     await quiet(bench)
     for record in bad:
         bench.flip_data(bench.set_of(record), bench.way_of(record), 500)
+    # Records 1700 and 1701 take the last entry of each channel, or the last
+    # two of the one channel
+    channels = cache_bench.CHANNELS
     slow = []
-    for index in range(fills - 2):
+    for index in range(channels * (fills - 1) if channels > 1 else fills - 2):
         slow += bench.lookup([1600 + index])
     keys = bench.lookup(bad[:2]) + bench.lookup([1700, 1701]) + bench.lookup(bad[2:])
-    await ClockCycles(dut.clk, 60)
-    assert int(dut.u_cache.fill_free_q.value) == 0, "fill table not full"
+    def tables_full():
+        flight = int(dut.u_cache.fills_in_flight.value)
+        return all((flight >> (c * fills.bit_length())) & ((1 << fills.bit_length()) - 1)
+                   == fills for c in range(channels))
+
+    for _ in range(250):
+        await RisingEdge(dut.clk)
+        if tables_full():
+            break
+    await ClockCycles(dut.clk, 20)
+    assert tables_full(), f"fill tables not full: {int(dut.u_cache.fills_in_flight.value):#x}"
     assert int(dut.u_cache.repair_count.value) > 0, "no retry waiting"
     await wait_answers(bench, slow + keys, limit=4000)
     for key in keys:
@@ -362,67 +375,121 @@ async def data_parity_full_fill_table(dut):
 
 
 @cocotb.test()
-async def retry_across_second_fill(dut):
-    """A fill opened by a lookup at the first fill's return is stale once a
-    failing hit invalidates the line, so the retry is served by a fill issued
-    after the invalidation, wherever the second fill returns."""
+async def retry_after_joined_return(dut):
+    """A lookup around a fill's return joins that fill or hits its line, so
+    no second fill opens. A failing hit on the line is then retried from a
+    fill issued after the failing hit."""
     bench = await setup(dut, 36, cycles=200000)
     bench.scrub(False)
     bench.arready_rate = 1.0
     bench.dram.latency = (120, 120)
     return_delay = 120 + 4
     next_record = iter(range(5000, 6000, 3))
-
-    async def open_two_fills(offset):
+    for offset in range(-6, 10):
         record = next(next_record)
         first = bench.lookup([record])
         while not reads_of(bench, record):
             await RisingEdge(dut.clk)
         second = []
         bench.timed[reads_of(bench, record)[0]["cycle"] + return_delay + offset].append(
-            lambda: second.extend(bench.lookup([record])))
+            lambda r=record: second.extend(bench.lookup([r])))
         await wait_answers(bench, first)
         await ClockCycles(dut.clk, 8)
-        return record, first + second
+        await wait_answers(bench, first + second)
+        assert len(reads_of(bench, record)) == 1, f"offset {offset}: second fill opened"
+        assert result(bench, second[0])["version"] == 0
 
-    # The offset at which the second lookup misses and opens a second fill
-    opening = None
-    for offset in range(-6, 10):
-        record, keys = await open_two_fills(offset)
-        await wait_answers(bench, keys)
-        if len(reads_of(bench, record)) == 2:
-            opening = offset
-            break
-    assert opening is not None, "no lookup around the fill's return opened a second fill"
-    dut._log.info("second fill opened by a lookup %d cycles after the first fill's return",
-                  opening)
-
-    # A failing hit on the line installed by the first fill, timed around the
-    # return of the second
-    for offset in range(-10, 5):
-        record, keys = await open_two_fills(opening)
-        if len(reads_of(bench, record)) != 2:
-            await wait_answers(bench, keys)
-            assert len(reads_of(bench, record)) == 2, f"offset {offset}: no second fill"
         while bench.way_of(record) is None:
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         bench.flip_data(bench.set_of(record), bench.way_of(record), 64 * 3 + 1)
         failures = bench.counts["data_parity"]
-        sent = reads_of(bench, record)[1]["cycle"] + return_delay + offset
-        failing = []
-        bench.timed[sent].append(lambda: failing.extend(bench.lookup([record])))
-        while bench.cycle <= sent:
-            await RisingEdge(dut.clk)
-        await wait_answers(bench, keys + failing)
+        sent = bench.cycle + 1
+        failing = bench.lookup([record])
+        await wait_answers(bench, failing)
         answer = result(bench, failing[0])
         reads = reads_of(bench, record)
-        dut._log.info("offset %+d: %d reads, last at %+d from the failing lookup, latency %d",
-                      offset, len(reads), reads[-1]["cycle"] - sent, answer["latency"])
         assert answer["error"] == 0 and answer["version"] == 0, f"offset {offset}: {answer}"
         assert bench.counts["data_parity"] == failures + 1, f"offset {offset}: failures"
-        assert len(reads) == 3 and reads[-1]["cycle"] > sent, \
+        assert len(reads) == 2 and reads[-1]["cycle"] > sent, \
             f"offset {offset}: retry not served by a fill issued after the failing hit"
+    await drain(bench)
+    finish(bench)
+
+
+# ----------------------------------------------------------------------------
+# Retired ways
+# ----------------------------------------------------------------------------
+
+async def stuck_bit(bench, set_index, way, bit, value):
+    """Hold one data bit of a line at a value in both copies, as a hard fault
+    would, so that every install into the way fails its checks."""
+    while True:
+        await FallingEdge(bench.dut.clk)
+        for copy in (0, 1):
+            handle = bench.data_word(set_index, way, copy)
+            word = int(handle.value)
+            if (word >> bit) & 1 != value:
+                handle.value = word ^ (1 << bit)
+
+
+@cocotb.test()
+async def retire_stuck_way(dut):
+    """A way with a stuck data bit fails, is refilled with the same record,
+    fails again and is retired: CACHE_RETIRED counts it, the log shows a
+    hard data error, and later lookups are exact without using the way."""
+    bench = await setup(dut, 37)
+    bench.scrub(False)
+    set_index = 1 % cache_bench.CACHE_SETS
+    records = [bench.record_in(set_index, k + 1, k % 2) for k in range(cache_bench.CACHE_WAYS)]
+    await fetch(bench, *records)
+    target = records[0]
+    way = bench.way_of(target)
+    assert way is not None and all(bench.way_of(r) is not None for r in records)
+    bit = 64 * 2 + 5
+    value = 1 - (int(bench.data_word(set_index, way, 0).value) >> bit & 1)
+    await quiet(bench)
+    fault = cocotb.start_soon(stuck_bit(bench, set_index, way, bit, value))
+
+    # The first failure makes the way suspect, and the retry refills it
+    first = bench.lookup([target])
+    await wait_answers(bench, first)
+    answer = result(bench, first[0])
+    assert answer["latency"] > HIT_LATENCY and answer["error"] == 0 and answer["version"] == 0
+    await ClockCycles(dut.clk, 4)
+    assert bench.way_of(target) == way, "refill went to another way"
+    assert bench.counts["retired"] == 0 and bench.counts["hard"] == 0
+
+    # The refilled data fails too, which retires the way
+    second = bench.lookup([target])
+    await wait_answers(bench, second)
+    answer = result(bench, second[0])
+    assert answer["latency"] > HIT_LATENCY and answer["error"] == 0 and answer["version"] == 0
+    await ClockCycles(dut.clk, 4)
+    assert bench.counts["retired"] == 1, f"{bench.counts['retired']} ways retired"
+    assert bench.retired_register == (1 << 16) | (set_index << 2 | way), \
+        f"CACHE_RETIRED {bench.retired_register:#x}"
+    assert bench.counts["hard"] == 1 and bench.counts["data_parity"] == 2
+    assert [e["kind"] for e in bench.parity_events] == ["on_use", "hard"]
+    last_event(bench, "cache_data", "hard", bench.location(set_index, way, bit // 64))
+    assert bench.way_of(target) not in (None, way), "record not moved off the retired way"
+
+    # Later lookups of every record of the set are exact and never use the way
+    for _ in range(3):
+        keys = []
+        for record in records:
+            keys += bench.lookup([record])
+        await wait_answers(bench, keys)
+        for key in keys:
+            answer = result(bench, key)
+            assert answer["error"] == 0 and answer["version"] == 0, f"{key}: {answer}"
+        assert all(bench.way_of(r) != way for r in records)
+    await fetch(bench, target)
+    hit = bench.lookup([target, target])
+    await wait_answers(bench, hit)
+    assert all(result(bench, k)["latency"] == HIT_LATENCY for k in hit)
+    assert bench.counts["retired"] == 1 and bench.counts["data_parity"] == 2
+    fault.cancel()
     await drain(bench)
     finish(bench)
 
@@ -634,7 +701,8 @@ async def random_parity(dut):
     random = bench.rnd
     cache = dut.u_cache
     sets = cache_bench.CACHE_SETS
-    pool = [set_index + sets * k + 64 for set_index in (0, 1, 2, 3) for k in range(6)]
+    pool = [bench.record_in(set_index, k + 1, k % 2) for set_index in (0, 1, 2, 3)
+            for k in range(6)]
     pending = {}
     flips = []
 
@@ -689,8 +757,12 @@ async def random_parity(dut):
     await drain(bench, limit=8000)
     finish(bench)
     found = bench.counts["tag_parity"] + bench.counts["data_parity"]
-    dut._log.info("random parity: %d answers, %d flips, %d found, %d events, %d passes",
-                  len(bench.responses), len(flips), found, len(bench.parity_events),
-                  bench.counts["scrubs"])
+    dut._log.info("random parity: %d answers, %d flips, %d found, %d events, %d passes, "
+                  "%d ways retired", len(bench.responses), len(flips), found,
+                  len(bench.parity_events), bench.counts["scrubs"], bench.counts["retired"])
     assert flips and found > 0
-    assert bench.counts["hard"] == 0
+    # A way whose refilled data fails before any check passes is retired, so
+    # every hard failure here is a retirement
+    hard_events = sum(1 for e in bench.parity_events if e["kind"] == "hard")
+    assert bench.counts["hard"] == hard_events == bench.counts["retired"]
+    assert bench.retired_register >> 16 == bench.counts["retired"]
