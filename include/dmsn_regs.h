@@ -37,20 +37,26 @@
 #define DMSN_HOLD_LIMIT            0x064u
 #define DMSN_REASSEMBLY_STATUS     0x068u
 #define DMSN_PARITY_LOG            0x06Cu
+#define DMSN_TABLE_BASE1_LO        0x070u
+#define DMSN_TABLE_BASE1_HI        0x074u
+#define DMSN_CACHE_RETIRED         0x078u
 #define DMSN_COUNTERS              0x100u
 #define DMSN_KEY_A                 0x200u
 #define DMSN_KEY_B                 0x280u
+#define DMSN_COUNTERS_HIGH         0x300u
 
-/* Counter n, low word then high word */
-#define DMSN_COUNTER_LO(n)         (DMSN_COUNTERS + 8u * (n))
-#define DMSN_COUNTER_HI(n)         (DMSN_COUNTERS + 8u * (n) + 4u)
+/* Counter n, low word then high word: 0 to 31 from DMSN_COUNTERS, the rest
+   from DMSN_COUNTERS_HIGH */
+#define DMSN_COUNTER_LO(n)         ((n) < 32u ? DMSN_COUNTERS + 8u * (n) \
+                                              : DMSN_COUNTERS_HIGH + 8u * ((n) - 32u))
+#define DMSN_COUNTER_HI(n)         (DMSN_COUNTER_LO(n) + 4u)
 
 /* Key word of distance d in a bank (DMSN_KEY_A or DMSN_KEY_B), L then U */
 #define DMSN_KEY_LO(bank, d)       ((bank) + 8u * (d))
 #define DMSN_KEY_HI(bank, d)       ((bank) + 8u * (d) + 4u)
 
 #define DMSN_ID_VALUE              0x444D534Eu
-#define DMSN_VERSION_VALUE         0x00000104u
+#define DMSN_VERSION_VALUE         0x00000105u
 
 /* ========================================================================== */
 /* Register fields                                                            */
@@ -170,6 +176,12 @@
 #define DMSN_PARITY_CACHE_SET_SHIFT      6u
 #define DMSN_PARITY_CACHE_SET_MASK       0x0000FFC0u
 
+/* CACHE_RETIRED: {set, way} of the latest retired cache way, ways retired */
+#define DMSN_CACHE_RETIRED_LINE_SHIFT    0u
+#define DMSN_CACHE_RETIRED_LINE_MASK     0x0000FFFFu
+#define DMSN_CACHE_RETIRED_COUNT_SHIFT   16u
+#define DMSN_CACHE_RETIRED_COUNT_MASK    0xFFFF0000u
+
 /* ========================================================================== */
 /* Interrupt causes (INT_STATUS and INT_ENABLE bits)                          */
 /* ========================================================================== */
@@ -218,7 +230,12 @@
 #define DMSN_COUNT_CACHE_DATA_PARITY     28u
 #define DMSN_COUNT_FILTER_SCRUBS         29u
 #define DMSN_COUNT_CACHE_SCRUBS          30u
-#define DMSN_COUNTERS_USED               31u
+#define DMSN_COUNT_DRAM_BEATS            31u
+#define DMSN_COUNT_DRAM1_READS           32u
+#define DMSN_COUNT_DRAM1_BEATS           33u
+#define DMSN_COUNT_DRAM1_ERRORS          34u
+#define DMSN_COUNT_CACHE_RETIRED         35u
+#define DMSN_COUNTERS_USED               36u
 
 /* ========================================================================== */
 /* Report header, first 32-bit word                                           */

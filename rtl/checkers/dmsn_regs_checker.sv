@@ -52,7 +52,9 @@ module dmsn_regs_checker
     input parity_event_t                           bloom_parity_event,
     input parity_event_t                           cache_parity_event,
     input parity_event_t                           parity_log_q,
-    input logic                                    parity_overflow_q
+    input logic                                    parity_overflow_q,
+    input cache_retired_t                          cache_regs_retired,
+    input logic [int'(COUNTERS)-1:0][GEN_BITS-1:0] counters_regs_snapshot
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -381,6 +383,105 @@ module dmsn_regs_checker
       log_word
   ));
 
+  // ==========================================================================
+  // Second table base, retired ways and counter banks
+  // ==========================================================================
+
+  localparam logic [AXIL_ADDR_BITS-1:0] TABLE_BASE1_LO = 12'h070;
+  localparam logic [AXIL_ADDR_BITS-1:0] TABLE_BASE1_HI = 12'h074;
+  localparam logic [AXIL_ADDR_BITS-1:0] CACHE_RETIRED = 12'h078;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int COUNTERS_LOW = 'h100;
+  localparam int COUNTERS_HIGH = 'h300;
+  localparam int BANK_COUNTERS = 32;
+  localparam int BANK_BYTES = 8 * BANK_COUNTERS;
+
+  logic  base1_low_write;
+  logic  base1_high_write;
+  logic  new_register_write;
+  logic  counter_read;
+  logic  counter_hole_read;
+  int    read_offset;
+  int    counter_number;
+  word_t counter_word;
+
+  assign base1_low_write = write_fire && (write_address_q == TABLE_BASE1_LO);
+  assign base1_high_write = write_fire && (write_address_q == TABLE_BASE1_HI);
+  assign new_register_write = base1_low_write || base1_high_write
+                           || (write_fire && write_address_q == CACHE_RETIRED);
+  assign read_offset = int'(read_address_q);
+
+  // Counter number from the read address, both banks
+  always_comb begin
+    counter_number = int'(COUNTERS);
+    if (read_offset >= COUNTERS_LOW && read_offset < COUNTERS_LOW + BANK_BYTES) begin
+      counter_number = (read_offset - COUNTERS_LOW) / 8;
+    end else if (read_offset >= COUNTERS_HIGH && read_offset < COUNTERS_HIGH + BANK_BYTES) begin
+      counter_number = BANK_COUNTERS + (read_offset - COUNTERS_HIGH) / 8;
+    end
+    counter_read = read_fire && counter_number < int'(COUNTERS);
+    counter_hole_read = read_fire && read_offset >= COUNTERS_HIGH
+                     && read_offset < COUNTERS_HIGH + BANK_BYTES
+                     && counter_number >= int'(COUNTERS);
+    counter_word = '0;
+    for (int n = 0; n < COUNTERS; n++) begin
+      if (n == counter_number) begin
+        counter_word = read_address_q[2] ? counters_regs_snapshot[n][63:32]
+                                         : counters_regs_snapshot[n][31:0];
+      end
+    end
+  end
+
+  new_register_write_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    new_register_write |=> s_axil_bvalid && s_axil_bresp == RESP_OKAY);
+
+  table_base1_only_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !base1_low_write && !base1_high_write |=> $stable(regs_config.table_base1));
+
+  if (CHANNELS > 1) begin : g_two_channels
+    table_base1_low_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      base1_low_write |=> regs_config.table_base1 == {
+        $past(regs_config.table_base1[63:32]),
+        merge($past(regs_config.table_base1[31:0]), $past(write_data_q), $past(write_strobe_q))
+      });
+
+    table_base1_high_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      base1_high_write |=> regs_config.table_base1 == {
+        merge($past(regs_config.table_base1[63:32]), $past(write_data_q), $past(write_strobe_q)),
+        $past(regs_config.table_base1[31:0])
+      });
+  end else begin : g_one_channel
+    table_base1_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_config.table_base1 == '0);
+  end
+
+  table_base1_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_fire && (read_address_q == TABLE_BASE1_LO || read_address_q == TABLE_BASE1_HI)
+    |=> s_axil_rresp == RESP_OKAY && s_axil_rdata == $past(
+      read_address_q[2] ? regs_config.table_base1[63:32] : regs_config.table_base1[31:0]
+  ));
+
+  // Registered before the read mux, as the reassembly status
+  cache_retired_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_fire && (read_address_q == CACHE_RETIRED) |=> s_axil_rresp == RESP_OKAY
+    && s_axil_rdata == $past(
+      word_t'(cache_regs_retired), 2
+  ));
+
+  counter_read_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    counter_read |=> s_axil_rresp == RESP_OKAY && s_axil_rdata == $past(counter_word));
+
+  counter_hole_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    counter_hole_read |=> s_axil_rresp == RESP_SLVERR && s_axil_rdata == '0);
+
 endmodule
 
 bind dmsn_regs dmsn_regs_checker u_regs_checker (
@@ -429,7 +530,9 @@ bind dmsn_regs dmsn_regs_checker u_regs_checker (
     .bloom_parity_event    (bloom_regs_parity_event),
     .cache_parity_event    (cache_regs_parity_event),
     .parity_log_q          (parity_log_q),
-    .parity_overflow_q     (parity_overflow_q)
+    .parity_overflow_q     (parity_overflow_q),
+    .cache_regs_retired    (cache_regs_retired),
+    .counters_regs_snapshot(counters_regs_snapshot)
 );
 
 // ============================================================================

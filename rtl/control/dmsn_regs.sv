@@ -41,6 +41,7 @@ module dmsn_regs
     input  causes_t                                 causes,
     input  parity_event_t                           bloom_regs_parity_event,
     input  parity_event_t                           cache_regs_parity_event,
+    input  cache_retired_t                          cache_regs_retired,
     output logic                                    irq
 );
 
@@ -78,19 +79,30 @@ module dmsn_regs
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_HOLD_LIMIT = 12'h064;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_REASSEMBLY_STATUS = 12'h068;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_PARITY_LOG = 12'h06c;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE1_LO = 12'h070;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE1_HI = 12'h074;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CACHE_RETIRED = 12'h078;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS = 12'h100;
   localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEYS = 12'h200;
+  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS_HIGH = 12'h300;
 
   localparam word_t ID_VALUE = 32'h444d534e;
   localparam word_t BUILD_VALUE = {16'(TRACKER_ENTRIES), 4'd0, 4'(CLASSES), 8'(BEAT_BYTES)};
   localparam word_t VERSION_VALUE = {16'd0, RELEASE_MAJOR, RELEASE_MINOR};
 
-  localparam logic [4:0] COUNTER_WORDS = 5'(COUNTERS);
+  // Counters 0 to 31 sit at 0x100 and the rest at 0x300, either side of the
+  // key banks, so address bit 9 extends the index taken from bits 7:3
+  localparam int BANK_COUNTERS = 32;
+  localparam int COUNTER_INDEX_BITS = 6;
+  localparam logic [COUNTER_INDEX_BITS:0] COUNTER_LIMIT = (COUNTER_INDEX_BITS + 1)'(COUNTERS);
 
-  // Address bits 7:3 index the counters and are compared against a 5-bit
-  // count, so at most 31 counters fit below the key banks
-  if (int'(ADDRESS_COUNTERS) + 8 * int'(COUNTERS) >= int'(ADDRESS_KEYS)) begin : g_counter_check
-    $error("counters must end below the key banks");
+  typedef logic [COUNTER_INDEX_BITS-1:0] counter_index_t;
+
+  if (int'(COUNTERS) > 2 * BANK_COUNTERS
+      || int'(ADDRESS_COUNTERS) + 8 * BANK_COUNTERS != int'(ADDRESS_KEYS)
+      || int'(ADDRESS_KEYS) + 8 * BANK_COUNTERS != int'(ADDRESS_COUNTERS_HIGH))
+  begin : g_counter_check
+    $error("counters must fit the two banks beside the key banks");
   end
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -125,6 +137,11 @@ module dmsn_regs
       result[8*i+:8] = strobe[i] ? data[8*i+:8] : old_value[8*i+:8];
     end
     return result;
+  endfunction
+
+  function automatic logic counter_address(input logic [AXIL_ADDR_BITS-1:3] address);
+    return (address[AXIL_ADDR_BITS-1:10] == '0) && address[8]
+        && ({1'b0, address[9], address[7:3]} < COUNTER_LIMIT);
   endfunction
 
   // ==========================================================================
@@ -212,6 +229,7 @@ module dmsn_regs
   causes_t                        int_status_q;
   causes_t                        int_enable_q;
   logic    [   AXI_ADDR_BITS-1:0] table_base_q;
+  logic    [   AXI_ADDR_BITS-1:0] table_base1;
   logic    [   AXI_ADDR_BITS-1:0] ring_base_q;
   logic    [                 4:0] ring_size_q;
   logic    [                15:0] ring_producer_q;
@@ -228,8 +246,7 @@ module dmsn_regs
   logic                           write_key_bank;
   logic    [        FAMILIES-1:0] bank_in_use;
 
-  assign write_counter = (write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_COUNTERS[AXIL_ADDR_BITS-1:8])
-                      && (write_address_q[7:3] < COUNTER_WORDS);
+  assign write_counter = counter_address(write_address_q[AXIL_ADDR_BITS-1:3]);
   assign write_key = write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_KEYS[AXIL_ADDR_BITS-1:8];
 
   always_comb begin
@@ -241,7 +258,8 @@ module dmsn_regs
       ADDRESS_CHAIN_LIMIT, ADDRESS_DRAIN_GEN_LO, ADDRESS_DRAIN_GEN_HI, ADDRESS_CUR_GEN_LO,
       ADDRESS_CUR_GEN_HI, ADDRESS_OLDEST_GEN_LO, ADDRESS_OLDEST_GEN_HI, ADDRESS_FILTER_MAP,
       ADDRESS_SNAPSHOT, ADDRESS_VERSION, ADDRESS_KEY_STATUS, ADDRESS_HOLD_WINDOW,
-      ADDRESS_HOLD_LIMIT, ADDRESS_REASSEMBLY_STATUS, ADDRESS_PARITY_LOG:
+      ADDRESS_HOLD_LIMIT, ADDRESS_REASSEMBLY_STATUS, ADDRESS_PARITY_LOG, ADDRESS_TABLE_BASE1_LO,
+      ADDRESS_TABLE_BASE1_HI, ADDRESS_CACHE_RETIRED:
       write_known = 1'b1;
       default: write_known = write_counter || write_key;
     endcase
@@ -267,6 +285,10 @@ module dmsn_regs
       ADDRESS_HOLD_WINDOW:
       write_merged = merge(word_t'(hold_window_q), write_data_q, write_strobe_q);
       ADDRESS_HOLD_LIMIT: write_merged = merge(hold_limit_q, write_data_q, write_strobe_q);
+      ADDRESS_TABLE_BASE1_LO:
+      write_merged = merge(table_base1[31:0], write_data_q, write_strobe_q);
+      ADDRESS_TABLE_BASE1_HI:
+      write_merged = merge(table_base1[63:32], write_data_q, write_strobe_q);
       default: write_merged = merge('0, write_data_q, write_strobe_q);
     endcase
   end
@@ -318,11 +340,32 @@ module dmsn_regs
     end
   end
 
+  // The second channel's base exists in two-channel builds only, and reads
+  // zero and ignores writes in the others
+  if (CHANNELS > 1) begin : g_table_base1
+    logic [AXI_ADDR_BITS-1:0] table_base1_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_base1_q <= '0;
+      end else if (write_fire && write_address_q == ADDRESS_TABLE_BASE1_LO) begin
+        table_base1_q[31:0] <= write_merged;
+      end else if (write_fire && write_address_q == ADDRESS_TABLE_BASE1_HI) begin
+        table_base1_q[63:32] <= write_merged;
+      end
+    end
+
+    assign table_base1 = table_base1_q;
+  end else begin : g_one_channel
+    assign table_base1 = '0;
+  end
+
   assign regs_config = '{
           scan_enable: ctrl_q[CTRL_SCAN_ENABLE],
           first_match_mode: ctrl_q[CTRL_FIRST_MATCH],
           engine_enable: ctrl_q[CTRL_ENGINE_ENABLE],
           table_base: table_base_q,
+          table_base1: table_base1,
           ring_base: ring_base_q,
           ring_size_log2: ring_size_q,
           ring_producer: ring_producer_q,
@@ -459,14 +502,14 @@ module dmsn_regs
   word_t                      status_word;
   word_t                      key_status_word;
   word_t                      reassembly_status_word;
-  logic  [               4:0] counter_index;
+  counter_index_t             counter_index;
+  cache_retired_t             cache_retired_q;
   logic                       read_counter;
   logic                       read_key;
 
   assign read_fire = read_held_q && !rvalid_q;
-  assign read_counter = (read_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_COUNTERS[AXIL_ADDR_BITS-1:8])
-                     && (read_address_q[7:3] < COUNTER_WORDS);
-  assign counter_index = read_address_q[7:3];
+  assign read_counter = counter_address(read_address_q[AXIL_ADDR_BITS-1:3]);
+  assign counter_index = {read_address_q[9], read_address_q[7:3]};
   assign read_key = read_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_KEYS[AXIL_ADDR_BITS-1:8];
 
   always_comb begin
@@ -524,6 +567,9 @@ module dmsn_regs
       ADDRESS_HOLD_LIMIT:        read_value = hold_limit_q;
       ADDRESS_REASSEMBLY_STATUS: read_value = reassembly_status_word;
       ADDRESS_PARITY_LOG:        read_value = parity_log_word;
+      ADDRESS_TABLE_BASE1_LO:    read_value = table_base1[31:0];
+      ADDRESS_TABLE_BASE1_HI:    read_value = table_base1[63:32];
+      ADDRESS_CACHE_RETIRED:     read_value = word_t'(cache_retired_q);
       default: begin
         read_known = read_counter || read_key;
         for (int n = 0; n < COUNTERS; n++) begin
@@ -668,7 +714,7 @@ module dmsn_regs
   assign regs_command_key_flush = key_flush_q;
 
   // ==========================================================================
-  // Reassembly status
+  // Reassembly status and retired ways
   // ==========================================================================
 
   localparam int REASSEMBLY_LINES_LSB = 0;
@@ -683,12 +729,14 @@ module dmsn_regs
 
   reassembly_status_t reassembly_status_q;
 
-  // Registered here to keep the front end off the read mux path
+  // Registered here to keep the front end and the cache off the read mux path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reassembly_status_q <= '0;
+      cache_retired_q     <= '0;
     end else begin
       reassembly_status_q <= reassembly_regs_status;
+      cache_retired_q     <= cache_regs_retired;
     end
   end
 

@@ -31,6 +31,7 @@ module dmsn_regs_tb
     output logic                                first_match_mode,
     output logic                                engine_enable,
     output logic [           AXI_ADDR_BITS-1:0] table_base,
+    output logic [           AXI_ADDR_BITS-1:0] table_base1,
     output logic [           AXI_ADDR_BITS-1:0] ring_base,
     output logic [                         4:0] ring_size_log2,
     output logic [                        15:0] ring_producer,
@@ -54,6 +55,7 @@ module dmsn_regs_tb
     input  logic [                  CAUSES-1:0] causes,
     input  logic [   $bits(parity_event_t)-1:0] bloom_parity_event,
     input  logic [   $bits(parity_event_t)-1:0] cache_parity_event,
+    input  logic [  $bits(cache_retired_t)-1:0] cache_retired,
     output logic                                irq,
     output logic [   FAMILIES*DISTANCES*64-1:0] key,
     output logic                                key_flush,
@@ -118,6 +120,7 @@ module dmsn_regs_tb
       .causes                 (causes_t'(causes)),
       .bloom_regs_parity_event(parity_event_t'(bloom_parity_event)),
       .cache_regs_parity_event(parity_event_t'(cache_parity_event)),
+      .cache_regs_retired     (cache_retired_t'(cache_retired)),
       .irq                    (irq)
   );
 
@@ -125,6 +128,7 @@ module dmsn_regs_tb
   assign first_match_mode  = regs_config.first_match_mode;
   assign engine_enable     = regs_config.engine_enable;
   assign table_base        = regs_config.table_base;
+  assign table_base1       = regs_config.table_base1;
   assign ring_base         = regs_config.ring_base;
   assign ring_size_log2    = regs_config.ring_size_log2;
   assign ring_producer     = regs_config.ring_producer;

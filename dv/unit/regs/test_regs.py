@@ -41,10 +41,15 @@ HOLD_WINDOW = 0x060
 HOLD_LIMIT = 0x064
 REASSEMBLY_STATUS = 0x068
 PARITY_LOG = 0x06C
+TABLE_BASE1_LO = 0x070
+TABLE_BASE1_HI = 0x074
+CACHE_RETIRED = 0x078
 COUNTER_BASE = 0x100
 KEY_A = 0x200
 KEY_B = 0x280
-COUNTERS = 31
+COUNTER_BASE_HIGH = 0x300
+COUNTERS = 36
+LOW_BANK_COUNTERS = 32
 REASSEMBLY_COUNTERS = range(20, 24)
 PARITY_COUNTERS = range(24, 31)
 CTRL_REASSEMBLY = 0x10
@@ -97,12 +102,15 @@ RESET_VALUES = {
     OLDEST_GEN_HI: 0,
     FILTER_MAP: 0x76543210,
     SNAPSHOT: 0,
-    VERSION: 0x0104,
+    VERSION: 0x0105,
     KEY_STATUS: 0,
     HOLD_WINDOW: 0x0000FFFF,
     HOLD_LIMIT: 4096,
     REASSEMBLY_STATUS: 0,
     PARITY_LOG: 0,
+    TABLE_BASE1_LO: 0,
+    TABLE_BASE1_HI: 0,
+    CACHE_RETIRED: 0,
 }
 
 # Read-write registers and their writable bits
@@ -121,6 +129,13 @@ WRITABLE = {
     HOLD_WINDOW: 0x7FFFFFFF,
     HOLD_LIMIT: 0xFFFFFFFF,
 }
+
+
+def counter_address(n):
+    """Low word of counter n: 0 to 31 in the first bank, the rest above the keys."""
+    if n < LOW_BANK_COUNTERS:
+        return COUNTER_BASE + 8 * n
+    return COUNTER_BASE_HIGH + 8 * (n - LOW_BANK_COUNTERS)
 
 
 # ============================================================================
@@ -264,6 +279,7 @@ def drive_inputs(dut):
     dut.causes.value = 0
     dut.bloom_parity_event.value = 0
     dut.cache_parity_event.value = 0
+    dut.cache_retired.value = 0
     drive_use(dut, 0, 0, 0)
 
 
@@ -282,8 +298,8 @@ async def reset_values(dut):
         got = await bench.read_ok(address)
         assert got == value, f"0x{address:03x} reads 0x{got:08x}, reset value 0x{value:08x}"
     for n in range(COUNTERS):
-        assert await bench.read_ok(COUNTER_BASE + 8 * n) == 0
-        assert await bench.read_ok(COUNTER_BASE + 8 * n + 4) == 0
+        assert await bench.read_ok(counter_address(n)) == 0
+        assert await bench.read_ok(counter_address(n) + 4) == 0
     assert int(dut.scan_enable.value) == 1
     assert int(dut.engine_enable.value) == 0
     assert int(dut.chain_limit.value) == 4
@@ -341,7 +357,7 @@ async def read_write_and_strobes(dut):
 
     # Read-only registers ignore writes, SNAPSHOT reads 0
     for address in (ID, BUILD, STATUS, RING_CONSUMER, CUR_GEN_LO, FILTER_MAP, SNAPSHOT, VERSION,
-                    KEY_STATUS, REASSEMBLY_STATUS):
+                    KEY_STATUS, REASSEMBLY_STATUS, CACHE_RETIRED):
         before = await bench.read_ok(address)
         await bench.write_ok(address, 0xA5A5A5A5)
         assert await bench.read_ok(address) == before
@@ -535,8 +551,8 @@ async def count_round(dut, bench, random, counters, totals, most, round_number):
     await ClockCycles(dut.clk, 4)
     await bench.write_ok(SNAPSHOT, 1)
     for n in range(COUNTERS):
-        low = await bench.read_ok(COUNTER_BASE + 8 * n)
-        high = await bench.read_ok(COUNTER_BASE + 8 * n + 4)
+        low = await bench.read_ok(counter_address(n))
+        high = await bench.read_ok(counter_address(n) + 4)
         assert high << 32 | low == totals[n], \
             f"round {round_number}: counter {n} reads {high << 32 | low}, counted {totals[n]}"
 
@@ -638,8 +654,8 @@ async def counter_snapshot(dut):
         last = bench.cycle
         values = []
         for n in range(COUNTERS):
-            low = await bench.read_ok(COUNTER_BASE + 8 * n)
-            high = await bench.read_ok(COUNTER_BASE + 8 * n + 4)
+            low = await bench.read_ok(counter_address(n))
+            high = await bench.read_ok(counter_address(n) + 4)
             values.append(high << 32 | low)
         # Every counter copied in one and the same cycle of the write
         cycles = [c for c in range(first, last + 1) if bench.count_history[c - 1] == values]
@@ -678,10 +694,11 @@ async def unmapped_slverr(dut):
     cocotb.start_soon(watchdog(dut.clk, 20000))
     random = rng(4)
     bench = await start(dut)
-    unmapped = [0x070, 0x0FC, 0x100 + 8 * COUNTERS, 0x1FC, 0x300, 0x800, 0xFFC]
-    unmapped += [random.randrange(0x70, 0x100) & ~3 for _ in range(5)]
-    unmapped += [random.randrange(0x100 + 8 * COUNTERS, 0x200) & ~3 for _ in range(3)]
-    unmapped += [random.randrange(0x300, 0x1000) & ~3 for _ in range(5)]
+    high_end = counter_address(COUNTERS)
+    unmapped = [0x07C, 0x0FC, high_end, high_end + 4, 0x3FC, 0x400, 0x800, 0xFFC]
+    unmapped += [random.randrange(0x7C, 0x100) & ~3 for _ in range(5)]
+    unmapped += [random.randrange(high_end, 0x400) & ~3 for _ in range(3)]
+    unmapped += [random.randrange(0x400, 0x1000) & ~3 for _ in range(5)]
     for address in unmapped:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read 0x{address:03x} answered {resp}"
@@ -690,7 +707,8 @@ async def unmapped_slverr(dut):
         assert resp == AxiResp.SLVERR, f"write 0x{address:03x} answered {resp}"
     # Mapped ones still answer OKAY
     assert await bench.read_ok(ID) == 0x444D534E
-    assert await bench.read_ok(COUNTER_BASE + 8 * (COUNTERS - 1) + 4) == 0
+    assert await bench.read_ok(counter_address(COUNTERS - 1) + 4) == 0
+    assert await bench.read_ok(COUNTER_BASE + 8 * (LOW_BANK_COUNTERS - 1) + 4) == 0
 
 
 @cocotb.test()
@@ -770,7 +788,9 @@ async def c_header_agrees(dut):
         "VERSION": VERSION, "KEY_STATUS": KEY_STATUS, "HOLD_WINDOW": HOLD_WINDOW,
         "HOLD_LIMIT": HOLD_LIMIT, "REASSEMBLY_STATUS": REASSEMBLY_STATUS,
         "PARITY_LOG": PARITY_LOG, "COUNTERS": COUNTER_BASE,
-        "KEY_A": KEY_A, "KEY_B": KEY_B,
+        "KEY_A": KEY_A, "KEY_B": KEY_B, "TABLE_BASE1_LO": TABLE_BASE1_LO,
+        "TABLE_BASE1_HI": TABLE_BASE1_HI, "CACHE_RETIRED": CACHE_RETIRED,
+        "COUNTERS_HIGH": COUNTER_BASE_HIGH,
     }
     counters = ["PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES",
                 "BUCKET_HITS", "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS",
@@ -778,7 +798,8 @@ async def c_header_agrees(dut):
                 "OVERSIZE_PACKETS", "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED",
                 "INPUT_STALLS", "HELD_SEGMENTS", "RELEASED_SEGMENTS", "FLUSHED_SEGMENTS",
                 "REFUSED_HOLDS", "PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD",
-                "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS"]
+                "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS",
+                "DRAM_BEATS", "DRAM1_READS", "DRAM1_BEATS", "DRAM1_ERRORS", "CACHE_RETIRED"]
     causes = ["SCAN_ERROR", "DESCRIPTOR_FAILED", "DRAIN_REACHED", "PROTOCOL_FAULT", "DRAM_ERROR",
               "PARITY_CORRECTED", "PARITY_HARD"]
     errors = ["NONE", "OPCODE", "HEAD", "GENERATION", "RING_READ", "FULL", "NOT_FOUND", "CLASS",
@@ -792,7 +813,7 @@ async def c_header_agrees(dut):
     expected.update({f"DMSN_PARITY_{name}": n for n, name in enumerate(PARITY_KINDS)})
     expected.update({f"DMSN_PARITY_{name}": n for n, name in enumerate(PARITY_ARRAYS)})
     expected.update({
-        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0104,
+        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0105,
         "DMSN_VERSION_MAJOR_SHIFT": 8, "DMSN_VERSION_MAJOR_MASK": 0xFF00,
         "DMSN_VERSION_MINOR_SHIFT": 0, "DMSN_VERSION_MINOR_MASK": 0xFF,
         "DMSN_DESC_FLAGS_RESERVED": 0xE0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
@@ -830,6 +851,8 @@ async def c_header_agrees(dut):
         "DMSN_PARITY_CACHE_WORD_SHIFT": 0, "DMSN_PARITY_CACHE_WORD_MASK": 0xF,
         "DMSN_PARITY_CACHE_WAY_SHIFT": 4, "DMSN_PARITY_CACHE_WAY_MASK": 0x30,
         "DMSN_PARITY_CACHE_SET_SHIFT": 6, "DMSN_PARITY_CACHE_SET_MASK": 0xFFC0,
+        "DMSN_CACHE_RETIRED_LINE_SHIFT": 0, "DMSN_CACHE_RETIRED_LINE_MASK": 0xFFFF,
+        "DMSN_CACHE_RETIRED_COUNT_SHIFT": 16, "DMSN_CACHE_RETIRED_COUNT_MASK": 0xFFFF0000,
     })
     wrong = {name: (defines.get(name), value) for name, value in expected.items()
              if defines.get(name) != value}
@@ -1456,3 +1479,49 @@ async def parity_counters_and_scrub(dut):
     assert int(dut.scrub_enable.value) == 1
     assert int(dut.scan_enable.value) == 0
     assert await bench.read_ok(CTRL) == CTRL_SCRUB_ENABLE
+
+
+@cocotb.test()
+async def second_channel_base_one_channel(dut):
+    """TABLE_BASE1 reads 0 and ignores writes without SLVERR in a one-channel build."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    bench = await start(dut)
+    for address in (TABLE_BASE1_LO, TABLE_BASE1_HI):
+        await bench.write_ok(address, 0xDEADBEEF)
+        await bench.write_ok(address + 2, 0x5A, 1)
+        assert await bench.read_ok(address) == 0, f"0x{address:03x} holds a write"
+    assert int(dut.table_base1.value) == 0
+    # The channel 0 base is not disturbed
+    await bench.write_ok(TABLE_BASE_LO, 0x12345680)
+    await bench.write_ok(TABLE_BASE1_LO, 0xFFFFFFFF)
+    assert await bench.read_ok(TABLE_BASE_LO) == 0x12345680
+
+
+@cocotb.test()
+async def cache_retired_register(dut):
+    """CACHE_RETIRED shows the cache's count and latest {set, way}, read only."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    random = rng(17)
+    bench = await start(dut)
+    assert await bench.read_ok(CACHE_RETIRED) == 0
+    for _ in range(20):
+        value = random.getrandbits(32)
+        dut.cache_retired.value = value
+        await ClockCycles(dut.clk, 2)
+        assert await bench.read_ok(CACHE_RETIRED) == value
+    await bench.write_ok(CACHE_RETIRED, ~value & 0xFFFFFFFF)
+    assert await bench.read_ok(CACHE_RETIRED) == value
+
+
+@cocotb.test()
+async def high_counter_bank(dut):
+    """Counters 31 to 35, the last of the first bank and the bank above the keys."""
+    cocotb.start_soon(watchdog(dut.clk, 40000))
+    random = rng(18)
+    bench = await start(dut)
+    totals = [0] * COUNTERS
+    for round_number in range(2):
+        await count_round(dut, bench, random, range(31, COUNTERS), totals, 200, round_number)
+    # Counter 32 is not aliased into the first bank or the key banks
+    assert await bench.read_ok(COUNTER_BASE_HIGH) == totals[32] & 0xFFFFFFFF
+    assert await bench.read_ok(COUNTER_BASE) == 0

@@ -1,0 +1,8 @@
++define+DMSN_BUILD_LARGE
+../../../rtl/dmsn_pkg.sv
+-F ../../../rtl/control/dmsn_regs.f
+../../../rtl/checkers/dmsn_handshake_checker.sv
+../../../rtl/checkers/dmsn_fifo_checker.sv
+../../../rtl/common/dmsn_fifo.sv
+../../../rtl/checkers/dmsn_regs_checker.sv
+dmsn_regs_tb.sv
