@@ -41,6 +41,23 @@ module dmsn_top
     input  logic                      m_axi_rvalid,
     output logic                      m_axi_rready,
 
+    // Second DRAM channel, signature table reads only
+    output logic [AXI1_ID_BITS-1:0]   m_axi1_arid,
+    output logic [AXI_ADDR_BITS-1:0]  m_axi1_araddr,
+    output logic [7:0]                m_axi1_arlen,
+    output logic [2:0]                m_axi1_arsize,
+    output logic [1:0]                m_axi1_arburst,
+    output logic [3:0]                m_axi1_arcache,
+    output logic [2:0]                m_axi1_arprot,
+    output logic                      m_axi1_arvalid,
+    input  logic                      m_axi1_arready,
+    input  logic [AXI1_ID_BITS-1:0]   m_axi1_rid,
+    input  logic [AXI_DATA_BITS-1:0]  m_axi1_rdata,
+    input  logic [1:0]                m_axi1_rresp,
+    input  logic                      m_axi1_rlast,
+    input  logic                      m_axi1_rvalid,
+    output logic                      m_axi1_rready,
+
     // Registers
     input  logic [AXIL_ADDR_BITS-1:0] s_axil_awaddr,
     input  logic [2:0]                s_axil_awprot,
@@ -74,6 +91,9 @@ module dmsn_top
   end
   if (2 * COPIES != BEAT_BYTES) begin : g_copy_check
     $error("filter copies must give one read port per beat byte");
+  end
+  if (CHANNELS < 1 || CHANNELS > 2) begin : g_channel_check
+    $error("one or two DRAM channels are supported");
   end
 
   // ==========================================================================
@@ -116,6 +136,7 @@ module dmsn_top
   counter_steps_t command_counts;
   counter_steps_t axi_counts;
   counter_steps_t all_counts;
+  counter_steps_t [CHANNELS-1:0] channel_counts;
   causes_t        ingress_causes;
   causes_t        bloom_causes;
   causes_t        tracker_causes;
@@ -123,10 +144,12 @@ module dmsn_top
   causes_t        command_causes;
   causes_t        axi_causes;
   causes_t        all_causes;
+  causes_t        [CHANNELS-1:0] channel_causes;
 
-  // Parity errors
+  // Parity errors and retired cache ways
   parity_event_t  bloom_regs_parity_event;
   parity_event_t  cache_regs_parity_event;
+  cache_retired_t cache_regs_retired;
 
   // Front pipeline
   logic           ingress_window_valid;
@@ -255,16 +278,16 @@ module dmsn_top
   logic           cache_command_invalidate_ready;
   logic           cache_command_invalidate_done;
 
-  // AXI read port clients
-  logic           cache_axi_valid;
-  logic [FILL_BITS-1:0] cache_axi_id;
-  record_t        cache_axi_record;
-  logic           axi_cache_ready;
-  logic           axi_cache_valid;
-  logic [FILL_BITS-1:0] axi_cache_id;
-  logic [AXI_DATA_BITS-1:0] axi_cache_data;
-  logic           axi_cache_last;
-  logic           axi_cache_error;
+  // AXI read port clients, one fill port per channel
+  logic     [CHANNELS-1:0]                    cache_axi_valid;
+  fill_id_t [CHANNELS-1:0]                    cache_axi_id;
+  record_t  [CHANNELS-1:0]                    cache_axi_record;
+  logic     [CHANNELS-1:0]                    axi_cache_ready;
+  logic     [CHANNELS-1:0]                    axi_cache_valid;
+  fill_id_t [CHANNELS-1:0]                    axi_cache_id;
+  logic     [CHANNELS-1:0][AXI_DATA_BITS-1:0] axi_cache_data;
+  logic     [CHANNELS-1:0]                    axi_cache_last;
+  logic     [CHANNELS-1:0]                    axi_cache_error;
   logic           command_axi_valid;
   logic [AXI_ADDR_BITS-1:0] command_axi_addr;
   logic [7:0]     command_axi_len;
@@ -519,6 +542,7 @@ module dmsn_top
       .cache_counts                    (cache_counts),
       .cache_causes                    (cache_causes),
       .cache_regs_parity_event         (cache_regs_parity_event),
+      .cache_regs_retired              (cache_regs_retired),
       .cache_ingress_fill_pending      (cache_ingress_fill_pending)
   );
 
@@ -572,7 +596,7 @@ module dmsn_top
   );
 
   // ==========================================================================
-  // Control: command engine, AXI read port, registers
+  // Control: command engine, AXI read ports, registers
   // ==========================================================================
 
   dmsn_command u_command (
@@ -616,19 +640,23 @@ module dmsn_top
       .command_causes                  (command_causes)
   );
 
-  dmsn_axi_read u_axi_read (
+  // Channel 0 carries the ring reads beside its fills
+  dmsn_axi_read #(
+      .CHANNEL(0),
+      .ID_BITS(AXI_ID_BITS)
+  ) u_axi_read (
       .clk                (clk),
       .rst_n              (reset_n),
       .regs_axi_table_base(regs_config.table_base),
-      .cache_axi_valid    (cache_axi_valid),
-      .cache_axi_id       (cache_axi_id),
-      .cache_axi_record   (cache_axi_record),
-      .axi_cache_ready    (axi_cache_ready),
-      .axi_cache_valid    (axi_cache_valid),
-      .axi_cache_id       (axi_cache_id),
-      .axi_cache_data     (axi_cache_data),
-      .axi_cache_last     (axi_cache_last),
-      .axi_cache_error    (axi_cache_error),
+      .cache_axi_valid    (cache_axi_valid[0]),
+      .cache_axi_id       (cache_axi_id[0]),
+      .cache_axi_record   (cache_axi_record[0]),
+      .axi_cache_ready    (axi_cache_ready[0]),
+      .axi_cache_valid    (axi_cache_valid[0]),
+      .axi_cache_id       (axi_cache_id[0]),
+      .axi_cache_data     (axi_cache_data[0]),
+      .axi_cache_last     (axi_cache_last[0]),
+      .axi_cache_error    (axi_cache_error[0]),
       .command_axi_valid  (command_axi_valid),
       .command_axi_addr   (command_axi_addr),
       .command_axi_len    (command_axi_len),
@@ -652,9 +680,92 @@ module dmsn_top
       .m_axi_rlast        (m_axi_rlast),
       .m_axi_rvalid       (m_axi_rvalid),
       .m_axi_rready       (m_axi_rready),
-      .axi_counts         (axi_counts),
-      .axi_causes         (axi_causes)
+      .axi_counts         (channel_counts[0]),
+      .axi_causes         (channel_causes[0])
   );
+
+  // Channel 1 reads the odd records and no ring
+  if (CHANNELS > 1) begin : g_channel1
+    wire                     ring_ready_unused;
+    wire                     ring_valid_unused;
+    wire [AXI_DATA_BITS-1:0] ring_data_unused;
+    wire                     ring_last_unused;
+    wire                     ring_error_unused;
+
+    dmsn_axi_read #(
+        .CHANNEL(1),
+        .ID_BITS(AXI1_ID_BITS)
+    ) u_axi_read1 (
+        .clk                (clk),
+        .rst_n              (reset_n),
+        .regs_axi_table_base(regs_config.table_base1),
+        .cache_axi_valid    (cache_axi_valid[1]),
+        .cache_axi_id       (cache_axi_id[1]),
+        .cache_axi_record   (cache_axi_record[1]),
+        .axi_cache_ready    (axi_cache_ready[1]),
+        .axi_cache_valid    (axi_cache_valid[1]),
+        .axi_cache_id       (axi_cache_id[1]),
+        .axi_cache_data     (axi_cache_data[1]),
+        .axi_cache_last     (axi_cache_last[1]),
+        .axi_cache_error    (axi_cache_error[1]),
+        .command_axi_valid  (1'b0),
+        .command_axi_addr   ('0),
+        .command_axi_len    ('0),
+        .axi_command_ready  (ring_ready_unused),
+        .axi_command_valid  (ring_valid_unused),
+        .axi_command_data   (ring_data_unused),
+        .axi_command_last   (ring_last_unused),
+        .axi_command_error  (ring_error_unused),
+        .m_axi_arid         (m_axi1_arid),
+        .m_axi_araddr       (m_axi1_araddr),
+        .m_axi_arlen        (m_axi1_arlen),
+        .m_axi_arsize       (m_axi1_arsize),
+        .m_axi_arburst      (m_axi1_arburst),
+        .m_axi_arcache      (m_axi1_arcache),
+        .m_axi_arprot       (m_axi1_arprot),
+        .m_axi_arvalid      (m_axi1_arvalid),
+        .m_axi_arready      (m_axi1_arready),
+        .m_axi_rid          (m_axi1_rid),
+        .m_axi_rdata        (m_axi1_rdata),
+        .m_axi_rresp        (m_axi1_rresp),
+        .m_axi_rlast        (m_axi1_rlast),
+        .m_axi_rvalid       (m_axi1_rvalid),
+        .m_axi_rready       (m_axi1_rready),
+        .axi_counts         (channel_counts[1]),
+        .axi_causes         (channel_causes[1])
+    );
+  end else begin : g_one_channel
+    wire channel1_unused;
+
+    assign m_axi1_arid    = '0;
+    assign m_axi1_araddr  = '0;
+    assign m_axi1_arlen   = '0;
+    assign m_axi1_arsize  = '0;
+    assign m_axi1_arburst = '0;
+    assign m_axi1_arcache = '0;
+    assign m_axi1_arprot  = '0;
+    assign m_axi1_arvalid = 1'b0;
+    assign m_axi1_rready  = 1'b0;
+    assign channel1_unused = ^{
+      m_axi1_arready,
+      m_axi1_rid,
+      m_axi1_rdata,
+      m_axi1_rresp,
+      m_axi1_rlast,
+      m_axi1_rvalid,
+      regs_config.table_base1
+    };
+  end
+
+  // The channels step disjoint counters, so their steps merge by OR
+  always_comb begin
+    axi_counts = '0;
+    axi_causes = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      axi_counts |= channel_counts[c];
+      axi_causes |= channel_causes[c];
+    end
+  end
 
   assign all_counts = ingress_counts | bloom_counts | collector_counts | tracker_counts
                     | cache_counts | release_counts | command_counts | axi_counts;
@@ -698,6 +809,7 @@ module dmsn_top
       .causes                  (all_causes),
       .bloom_regs_parity_event (bloom_regs_parity_event),
       .cache_regs_parity_event (cache_regs_parity_event),
+      .cache_regs_retired      (cache_regs_retired),
       .irq                     (irq)
   );
 

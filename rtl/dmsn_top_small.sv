@@ -69,6 +69,17 @@ module dmsn_top_small
     $error("dmsn_top_small needs DMSN_BUILD_SMALL");
   end
 
+  // The small build has one DRAM channel, so the second port is tied off
+  wire [AXI1_ID_BITS-1:0]  channel1_arid_unused;
+  wire [AXI_ADDR_BITS-1:0] channel1_araddr_unused;
+  wire [7:0]               channel1_arlen_unused;
+  wire [2:0]               channel1_arsize_unused;
+  wire [1:0]               channel1_arburst_unused;
+  wire [3:0]               channel1_arcache_unused;
+  wire [2:0]               channel1_arprot_unused;
+  wire                     channel1_arvalid_unused;
+  wire                     channel1_rready_unused;
+
   dmsn_top u_top (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -99,6 +110,21 @@ module dmsn_top_small
       .m_axi_rlast   (m_axi_rlast),
       .m_axi_rvalid  (m_axi_rvalid),
       .m_axi_rready  (m_axi_rready),
+      .m_axi1_arid   (channel1_arid_unused),
+      .m_axi1_araddr (channel1_araddr_unused),
+      .m_axi1_arlen  (channel1_arlen_unused),
+      .m_axi1_arsize (channel1_arsize_unused),
+      .m_axi1_arburst(channel1_arburst_unused),
+      .m_axi1_arcache(channel1_arcache_unused),
+      .m_axi1_arprot (channel1_arprot_unused),
+      .m_axi1_arvalid(channel1_arvalid_unused),
+      .m_axi1_arready(1'b0),
+      .m_axi1_rid    ('0),
+      .m_axi1_rdata  ('0),
+      .m_axi1_rresp  ('0),
+      .m_axi1_rlast  (1'b0),
+      .m_axi1_rvalid (1'b0),
+      .m_axi1_rready (channel1_rready_unused),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),

@@ -28,6 +28,15 @@ module dmsn_gate_reset_tb;
   logic [2:0]                m_axi_arprot;
   logic                      m_axi_arvalid;
   logic                      m_axi_rready;
+  logic [AXI1_ID_BITS-1:0]   m_axi1_arid;
+  logic [AXI_ADDR_BITS-1:0]  m_axi1_araddr;
+  logic [7:0]                m_axi1_arlen;
+  logic [2:0]                m_axi1_arsize;
+  logic [1:0]                m_axi1_arburst;
+  logic [3:0]                m_axi1_arcache;
+  logic [2:0]                m_axi1_arprot;
+  logic                      m_axi1_arvalid;
+  logic                      m_axi1_rready;
   logic                      s_axil_awready;
   logic                      s_axil_wready;
   logic [1:0]                s_axil_bresp;
@@ -70,6 +79,21 @@ module dmsn_gate_reset_tb;
       .m_axi_rlast   (1'b0),
       .m_axi_rvalid  (1'b0),
       .m_axi_rready  (m_axi_rready),
+      .m_axi1_arid   (m_axi1_arid),
+      .m_axi1_araddr (m_axi1_araddr),
+      .m_axi1_arlen  (m_axi1_arlen),
+      .m_axi1_arsize (m_axi1_arsize),
+      .m_axi1_arburst(m_axi1_arburst),
+      .m_axi1_arcache(m_axi1_arcache),
+      .m_axi1_arprot (m_axi1_arprot),
+      .m_axi1_arvalid(m_axi1_arvalid),
+      .m_axi1_arready(1'b0),
+      .m_axi1_rid    ('0),
+      .m_axi1_rdata  ('0),
+      .m_axi1_rresp  ('0),
+      .m_axi1_rlast  (1'b0),
+      .m_axi1_rvalid (1'b0),
+      .m_axi1_rready (m_axi1_rready),
       .s_axil_awaddr ('0),
       .s_axil_awprot ('0),
       .s_axil_awvalid(1'b0),
@@ -95,12 +119,14 @@ module dmsn_gate_reset_tb;
   // --------------------------------------------------------------------------
   // Control outputs
   // --------------------------------------------------------------------------
-  logic [9:0] controls;
+  logic [11:0] controls;
   assign controls = {
     s_axis_tready,
     m_axis_tvalid,
     m_axi_arvalid,
     m_axi_rready,
+    m_axi1_arvalid,
+    m_axi1_rready,
     s_axil_awready,
     s_axil_wready,
     s_axil_bvalid,
@@ -109,11 +135,13 @@ module dmsn_gate_reset_tb;
     irq
   };
 
-  localparam string CONTROL_NAMES[10] = '{
+  localparam string CONTROL_NAMES[12] = '{
       "s_axis_tready",
       "m_axis_tvalid",
       "m_axi_arvalid",
       "m_axi_rready",
+      "m_axi1_arvalid",
+      "m_axi1_rready",
       "s_axil_awready",
       "s_axil_wready",
       "s_axil_bvalid",
@@ -138,10 +166,10 @@ module dmsn_gate_reset_tb;
       #(CLOCK_PERIOD / 4);
       if ($isunknown(controls)) begin
         unknown_cycles++;
-        for (int index = 0; index < 10; index++) begin
-          if ($isunknown(controls[9-index]) && unknown_cycles <= 4) begin
+        for (int index = 0; index < 12; index++) begin
+          if ($isunknown(controls[11-index]) && unknown_cycles <= 4) begin
             $error("cycle %0d after reset: %s is %b", cycle, CONTROL_NAMES[index],
-                   controls[9-index]);
+                   controls[11-index]);
           end
         end
       end
