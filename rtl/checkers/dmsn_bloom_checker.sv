@@ -63,6 +63,9 @@ FILTER_WORD_BITS
     input logic                               repair_result_valid,
     input logic           [       HASHES-1:0] repair_result_hard,
     input logic                               scrub_hard_valid,
+    input filter_t                            scrub_hard_filter,
+    input logic           [       HASHES-1:0] scrub_hard_segments,
+    input logic                               scrub_repairing,
     input logic                               scrub_waiting,
     input logic                               scrub_pass_done,
     input counter_steps_t                     bloom_counts,
@@ -654,6 +657,179 @@ FILTER_WORD_BITS
     bloom_regs_parity_event.valid == parity_counted);
 
   // ==========================================================================
+  // Hard errors
+  // ==========================================================================
+
+  // The ghost gives the sets and repairs that lose a segment, and the scrub
+  // gives the segments failing again after their repair. A set counts once
+  // in FILTER_HARD and the others once a segment. The event of the next
+  // cycle must be one of them, which is stricter than the interface, where
+  // the choice among one cycle's events is free.
+  localparam int SEGMENT_INDEX_BITS = $clog2(HASHES);
+
+  typedef logic [SEGMENT_INDEX_BITS-1:0] segment_t;
+  typedef logic [PARITY_LOCATION_BITS-1:0] location_t;
+  typedef logic [FILTERS-1:0][HASHES-1:0] segment_flags_t;
+  typedef logic [COUNT_STEP_BITS-1:0] step_t;
+
+  function automatic location_t location_of(input filter_t filter, input segment_t segment,
+                                            input word_address_t word);
+    location_t location;
+    location        = '0;
+    location[13:10] = 4'(filter);
+    location[9:7]   = 3'(segment);
+    location[6:0]   = 7'(word);
+    return location;
+  endfunction
+
+  function automatic step_t segments_in(input logic [HASHES-1:0] mask);
+    step_t count;
+    count = '0;
+    for (int segment = 0; segment < HASHES; segment++) begin
+      count += step_t'(mask[segment]);
+    end
+    return count;
+  endfunction
+
+  logic set_hard;
+  logic repair_hard;
+  location_t set_hard_location;
+  step_t hard_step;
+
+  always_comb begin
+    set_hard = ghost_set_lost;
+    repair_hard = ghost_valid_s2 && ghost_repair_s2 && ghost_lost_s2 != '0;
+    set_hard_location = '0;
+    for (int segment = HASHES - 1; segment >= 0; segment--) begin
+      if (ghost_lost_s2[segment]) begin
+        set_hard_location =
+            location_of(ghost_filter_s2, segment_t'(segment), ghost_word_s2[segment]);
+      end
+    end
+    hard_step = step_t'(set_hard);
+    if (repair_hard) begin
+      hard_step += segments_in(ghost_lost_s2);
+    end
+    if (scrub_hard_valid) begin
+      hard_step += segments_in(scrub_hard_segments);
+    end
+  end
+
+  // Hard errors of the previous cycle
+  logic                       set_hard_q;
+  location_t                  set_hard_location_q;
+  logic                       repair_hard_q;
+  filter_t                    repair_hard_filter_q;
+  logic          [HASHES-1:0] repair_hard_segments_q;
+  word_address_t [HASHES-1:0] repair_hard_word_q;
+  logic                       again_hard_q;
+  filter_t                    again_hard_filter_q;
+  logic          [HASHES-1:0] again_hard_segments_q;
+  word_address_t              again_hard_word_q;
+  step_t                      hard_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_hard_q    <= 1'b0;
+      repair_hard_q <= 1'b0;
+      again_hard_q  <= 1'b0;
+      hard_step_q   <= '0;
+    end else begin
+      set_hard_q    <= set_hard;
+      repair_hard_q <= repair_hard;
+      again_hard_q  <= scrub_hard_valid;
+      hard_step_q   <= hard_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    set_hard_location_q    <= set_hard_location;
+    repair_hard_filter_q   <= ghost_filter_s2;
+    repair_hard_segments_q <= ghost_lost_s2;
+    repair_hard_word_q     <= ghost_word_s2;
+    again_hard_filter_q    <= scrub_hard_filter;
+    again_hard_segments_q  <= scrub_hard_segments;
+    again_hard_word_q      <= scrub_word;
+  end
+
+  // Logged event and the location it names
+  parity_event_t logged;
+  segment_t      logged_segment;
+  logic          logged_hard;
+  logic          repair_hard_match;
+  logic          again_hard_match;
+
+  always_comb begin
+    logged = bloom_regs_parity_event;
+    logged_segment = logged.location[9:7];
+    logged_hard = logged.valid && logged.kind inside {PARITY_HARD, PARITY_ON_SET};
+    repair_hard_match = repair_hard_q && repair_hard_segments_q[logged_segment]
+        && logged.location == location_of(repair_hard_filter_q, logged_segment,
+                                          repair_hard_word_q[logged_segment]);
+    again_hard_match = again_hard_q && again_hard_segments_q[logged_segment]
+        && logged.location == location_of(again_hard_filter_q, logged_segment, again_hard_word_q);
+  end
+
+  filter_hard_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bloom_counts[COUNT_FILTER_HARD] == hard_step_q);
+
+  hard_error_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    set_hard_q || repair_hard_q || again_hard_q |-> logged_hard);
+
+  set_hard_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    logged.valid && logged.kind == PARITY_ON_SET |->
+      set_hard_q && logged.array == PARITY_SHADOW && logged.location == set_hard_location_q);
+
+  repair_hard_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    logged.valid && logged.kind == PARITY_HARD && logged.array == PARITY_SHADOW
+      |-> repair_hard_match);
+
+  again_hard_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    logged.valid && logged.kind == PARITY_HARD && logged.array != PARITY_SHADOW |->
+      logged.array == PARITY_FILTER && again_hard_match);
+
+  // A segment is hard after its repair only when a repair wrote it at the
+  // pointer word and a later check of the word failed in it. Checks whose
+  // reads came before the last repair write are blind.
+  segment_flags_t repaired_here_q;
+  segment_flags_t failed_again_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repaired_here_q <= '0;
+      failed_again_q  <= '0;
+    end else if (scrub_word != scrub_word_q) begin
+      repaired_here_q <= '0;
+      failed_again_q  <= '0;
+    end else begin
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        for (int segment = 0; segment < HASHES; segment++) begin
+          if (ghost_written[segment] && ghost_repair_s2
+              && ghost_filter_s2 == filter_t'(filter)) begin
+            repaired_here_q[filter][segment] <= 1'b1;
+          end
+          if (repaired_here_q[filter][segment] && blind == '0
+              && ((copy_check_valid && copy_check_word == scrub_word
+                   && segment_fail_s3[filter][segment])
+                  || (shadow_check_valid && shadow_check_word == scrub_word
+                      && shadow_check_fail[filter][segment]))) begin
+            failed_again_q[filter][segment] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  hard_after_own_repair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_hard_valid |-> (scrub_hard_segments & ~failed_again_q[scrub_hard_filter]) == '0);
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -745,6 +921,47 @@ FILTER_WORD_BITS
   scrub_pass_completed :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_pass_done);
 
+  set_hard_logged_once :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    set_hard_q && logged.valid && logged.kind == PARITY_ON_SET);
+
+  repair_hard_logged_here :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    repair_hard_q && logged.valid && logged.kind == PARITY_HARD && repair_hard_match);
+
+  again_hard_logged_here :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    again_hard_q && logged.valid && logged.kind == PARITY_HARD && again_hard_match);
+
+  filter_hard_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hard_step_q != '0 && bloom_counts[COUNT_FILTER_HARD] == hard_step_q);
+
+  hard_after_checked_repair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    scrub_hard_valid && (scrub_hard_segments & failed_again_q[scrub_hard_filter]) != '0);
+
+  // ==========================================================================
+  // Reset covers
+  // ==========================================================================
+
+  // These take no disable iff, because the reset itself is the event. Reset
+  // is asserted between two clock edges, so the sequence holds when the last
+  // edge before it saw the repair under way. The first edge after power-on
+  // always samples rst_n low, so a random start state is never counted.
+  logic repair_in_progress;
+
+  assign repair_in_progress = scrub_repairing || (ghost_valid_s1 && ghost_repair_s1)
+                            || (ghost_valid_s2 && ghost_repair_s2);
+
+  reset_during_repair :
+  cover property (@(posedge clk) rst_n && repair_in_progress ##1 !rst_n);
+
+  reset_during_repair_write :
+  cover property (@(posedge clk)
+    rst_n && ((ghost_valid_s1 && ghost_repair_s1) || (ghost_valid_s2 && ghost_repair_s2))
+    ##1 !rst_n);
+
 endmodule
 
 bind dmsn_bloom dmsn_bloom_checker u_bloom_checker (
@@ -795,6 +1012,9 @@ bind dmsn_bloom dmsn_bloom_checker u_bloom_checker (
     .repair_result_valid      (repair_result_valid),
     .repair_result_hard       (repair_result_hard),
     .scrub_hard_valid         (scrub_hard_valid),
+    .scrub_hard_filter        (scrub_hard_filter),
+    .scrub_hard_segments      (scrub_hard_segments),
+    .scrub_repairing          (u_scrub.state != '0),
     .scrub_waiting            (u_scrub.deferred != '0),
     .scrub_pass_done          (scrub_pass_done),
     .bloom_counts             (bloom_counts),
