@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : SymbiYosys runs of the tracker, release, reassembly and scrub properties
+# Makefile : SymbiYosys runs of the tracker, release, reassembly, scrub and fill properties
 # ============================================================================
 
 BUILD_DIR ?= ../build/formal
@@ -9,14 +9,15 @@ TRACKER_TASKS    := ownership lookups matches progress progress_reach reach
 RELEASE_TASKS    := slots reports beats report_slot capture_order progress progress_reach reach
 REASSEMBLY_TASKS := ownership counts order reserve reach
 BLOOM_TASKS      := scrub_visit scrub_visit_layout scrub_visit_array scrub_source scrub_reach scrub_reach_array
+CACHE_TASKS      := fills_channel fills_reuse fills_reach
 
 # Longest runs first, so the job slots fill evenly
-RUNS := bloom_scrub_reach reassembly_reach reassembly_ownership reassembly_reserve tracker_lookups \
-        tracker_matches tracker_ownership release_report_slot release_reach tracker_reach \
-        reassembly_order reassembly_counts release_beats release_progress release_capture_order \
-        release_slots release_reports release_progress_reach tracker_progress tracker_progress_reach \
-        bloom_scrub_reach_array bloom_scrub_visit bloom_scrub_visit_array bloom_scrub_source \
-        bloom_scrub_visit_layout
+RUNS := bloom_scrub_reach reassembly_reach cache_fills_reach reassembly_ownership reassembly_reserve \
+        cache_fills_channel tracker_lookups tracker_matches tracker_ownership release_report_slot \
+        release_reach tracker_reach reassembly_order reassembly_counts release_beats \
+        release_progress release_capture_order release_slots release_reports release_progress_reach \
+        tracker_progress tracker_progress_reach bloom_scrub_reach_array bloom_scrub_visit \
+        bloom_scrub_visit_array bloom_scrub_source bloom_scrub_visit_layout cache_fills_reuse
 
 .PHONY: all runs summary
 all:
@@ -39,6 +40,9 @@ reassembly_%:
 bloom_scrub_%:
 	@sby -f -d $(BUILD_DIR)/$@ dmsn_bloom_scrub.sby $* > $(BUILD_DIR)/$@.log 2>&1
 
+cache_fills_%:
+	@sby -f -d $(BUILD_DIR)/$@ dmsn_cache_fills.sby $* > $(BUILD_DIR)/$@.log 2>&1
+
 # ----------------------------------------------------------------------------
 # Results: every run must end in PASS
 # ----------------------------------------------------------------------------
@@ -47,7 +51,8 @@ bloom_scrub_%:
 summary:
 	@fail=0; \
 	for run in $(addprefix tracker_,$(TRACKER_TASKS)) $(addprefix release_,$(RELEASE_TASKS)) \
-	           $(addprefix reassembly_,$(REASSEMBLY_TASKS)) $(addprefix bloom_,$(BLOOM_TASKS)); do \
+	           $(addprefix reassembly_,$(REASSEMBLY_TASKS)) $(addprefix bloom_,$(BLOOM_TASKS)) \
+	           $(addprefix cache_,$(CACHE_TASKS)); do \
 	  if [ -f $(BUILD_DIR)/$$run/status ]; then \
 	    read result code cpu < $(BUILD_DIR)/$$run/status; \
 	    seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $(BUILD_DIR)/$$run/logfile.txt); \
