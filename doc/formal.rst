@@ -38,6 +38,12 @@ with 8 words a segment. The visit bound closes by k-induction with two
 strengthening invariants, both on the scrub with its write path and on the
 Bloom array itself (section Filter Scrub).
 
+The record cache's fill requests are checked on the two-channel layout
+build. Every request on a channel carries a record of that channel, proved
+by ``pdr``, and no fill ID is requested again on its channel before its last
+beat has returned, proved by k-induction with four invariants (section
+Record Cache Fills).
+
 Files
 =====
 
@@ -59,6 +65,9 @@ File                                   Contents
 ``formal/dmsn_bloom_scrub_harness.sv`` Filter scrub and write path harness, read pipelines
 ``formal/dmsn_bloom_array_harness.sv`` Bloom array harness with free RAM read data
 ``formal/dmsn_bloom_scrub.sby``        Filter scrub runs
+``formal/dmsn_cache_fills_formal.sv``  Fill channel and fill ID checker, ghost and bind
+``formal/dmsn_cache_fills_harness.sv`` Record cache harness, DRAM responder, invariants
+``formal/dmsn_cache_fills.sby``        Record cache fill runs
 ``formal/Makefile``                    Runs every task and prints the results
 ====================================== ===================================================
 
@@ -76,6 +85,11 @@ scrub sources are ``dmsn_bloom_scrub.sv`` and ``dmsn_bloom_write.sv``, with
 tasks add ``dmsn_bloom.sv`` and cut its RAM wrappers, so that every read
 returns free data. The ``scrub_visit`` and ``scrub_reach`` tasks set the
 harness parameter ``WORD_ADDRESS_BITS`` to 2, which gives 4 words a segment.
+The record cache sources are ``dmsn_cache.sv`` with its fill table, wait
+list, health, repair, scrub and report units and ``dmsn_fifo_dual.sv``, with
+2 channels of 4 fills, 16 records in 4 sets of 4 ways, a wait list of 4 a
+channel and a waiting pool of 8 entries. Its RAM wrappers are cut as in the
+array tasks.
 
 Harnesses
 =========
@@ -684,6 +698,109 @@ of 20 in step 25, so the bound is met. The array reach task covers an idle
 cycle with a beat that has no byte to probe (step 9) and a pointer move
 (step 14).
 
+Record Cache Fills
+==================
+
+Harness
+-------
+
+The fill harness drives the whole record cache, so the allocation of fill
+entries, the wait lists, the completion queue, the replay walk, the repair
+queue and the scrub are the cache's own. The run script cuts every RAM
+wrapper, so the data copies and the landing buffers return free words in
+every cycle and any hit or scrub read may fail its parity check and send a
+lookup to the repair queue. The tag store, the fill tables and the queues
+are flops, and ``memory_map`` turns the tables that read as memories into
+flops as well. The table gives the inputs.
+
+================= ==============================================================
+Input             Behaviour
+================= ==============================================================
+Lookups           Free valid bits and free lookups (entry, tag, position, class
+                  and record) on both lanes in every cycle, with lane 1 valid
+                  only beside lane 0
+Invalidations     Free valid bit and record in every cycle
+Request ready     Free on each channel in every cycle
+Read beats        Free valid, ID, error and data on each channel in every
+                  cycle. A beat names an ID in flight on its channel
+                  (assumed), and the fourth beat of an ID carries last
+                  (counted by the harness).
+Scrub enable      Free
+================= ==============================================================
+
+The responder keeps no order, so beats of different IDs of one channel
+interleave freely and any ID in flight may end first. Lookups and
+invalidations need not be held until they are taken.
+
+Properties
+----------
+
+An ID is in flight on channel ``c`` from the cycle in which channel ``c``'s
+request port takes a request for it (valid and ready) until its last beat
+returns on channel ``c``. The checker keeps this set as its ghost. The table
+gives the properties.
+
+======================== ============================================ ========= ===========
+Property                 Statement                                    Kind      Task
+======================== ============================================ ========= ===========
+``cache_fill_channel``   A request on channel ``c`` carries a record  pdr       ``channel``
+                         whose bit 0 is ``c``, so it reaches the
+                         channel its record index gives
+``cache_fill_id_reuse``  A request taken on channel ``c`` names an    induction ``reuse``
+                         ID that is not in flight on channel ``c``
+======================== ============================================ ========= ===========
+
+The channel property closes with abc ``pdr`` alone. The reuse property
+closes by k-induction at depth 2 (Bitwuzla) with four invariants, which sit
+in the harness and are proved in the same task. Without them ``pdr`` reached
+frame 13 of the reuse property in the 1,200 s limit without a result. The
+table gives the invariants.
+
+=============================== =================================================
+Invariant                       Statement
+=============================== =================================================
+``cache_invariant_requests``    For each channel, the free count equals the
+                                invalid entries. The request queue's pointers
+                                are in step, and every valid entry not yet
+                                issued is queued exactly once and no other
+                                entry is. An entry is in flight exactly when
+                                it is valid, issued, not returned and not in
+                                the request register, and the register holds
+                                a valid, issued entry that has not returned.
+                                An ID not in flight has a beat count of zero.
+                                A valid returned entry is issued, and a valid
+                                entry whose replay started has returned.
+``cache_invariant_completions`` The completion queue's pointers are in step,
+                                and every valid returned entry whose replay has
+                                not started is queued exactly once and no other
+                                entry is.
+``cache_invariant_walk``        The replay walk names a valid entry whose
+                                replay started.
+``cache_invariant_replay``      A replay in s1 names a valid entry whose replay
+                                started, and a replay that releases its entry
+                                is not of the entry being walked.
+=============================== =================================================
+
+Together they state that an entry is released only by the last replay of
+its own walk, after its last beat. A released entry is therefore the only
+kind that can be allocated and requested again, and its ID is no longer in
+flight.
+
+The cover task (``reach``) reached a request on channel 1 and requests on
+both channels in one cycle in step 9, all 4 IDs of channel 0 in flight in
+step 13, a last beat of another ID while ID 0 of channel 0 is in flight in
+step 14, and ID 0 of channel 1 requested again after its last beat in step
+18.
+
+Planted faults in copies of the RTL show that both terms are evaluated.
+The reuse faults ran as bounded runs of 24 steps without the invariants. A
+fill table
+that completes a fill at its first beat failed ``cache_fill_id_reuse`` in
+step 15, and a cache whose lane 1 allocates on a shared channel with only
+one entry free failed it in step 12. A cache whose allocation takes lane
+0's channel for both lanes failed ``cache_fill_channel`` under ``pdr`` in
+10 s.
+
 Cache Parity Model
 ==================
 
@@ -713,9 +830,9 @@ s2 check            A hit whose data word fails reaches s2, where its result
 Repair queue        Entries in order, each an invalidation of the record and,
                     for a lookup, its retry. The head's invalidation goes
                     ahead of a command invalidation, and its retry enters on
-                    lane 0 once no command invalidation waits and a fill entry
-                    and a waiting entry are free. New lookups wait while the
-                    queue holds an entry.
+                    lane 0 once no command invalidation waits and the waiting
+                    pool and the record's wait list have room for it. New
+                    lookups wait while the queue holds an entry.
 Parity invalidation The command invalidation path (tags cleared, fills of the
                     record marked stale) without the done pulse
 Scrub               A pointer over the ways of the set. In a cycle with no
@@ -746,32 +863,137 @@ A passing tag names its record      A valid way whose tag passes holds the data
                                     of the record its tag names
 =================================== =============================================
 
-The parity configuration (``cache_parity``) runs with one failing word at a
-time, two records, one way, two fills, lane 0 only and two lookup identities.
-With liveness and with two lanes or three identities it did not end within
-the five minutes a model may run, so the property that every lookup and
-every invalidation completes is checked only by the cache pipeline runs
-without failures. With ``FAULTS`` 0 the cycle rule has a single failure
-choice and the scrub pointer is held, because a scrub read without a failure
-changes nothing. The two cache pipeline runs therefore keep the state counts
-and rule firings of the model without parity (Damson-DPI Update Protocol and
-Cache Models, section Running the Models).
+The model follows the fill path of release 1.5 (section Two-Channel Model),
+also with one channel. The one-channel runs have one fill entry and a wait
+list of two, so that lookups park and re-enter. The parity configuration
+(``cache_parity``) runs with one failing word at a time, two records, one
+way, lane 0 only and two lookup identities. With liveness it did not end
+within the five minutes a model may run, so the property that every lookup
+and every invalidation completes is checked only by the runs without
+failures. With ``FAULTS`` 0 the cycle rule has a single failure choice and
+the scrub pointer is held, because a scrub read without a failure changes
+nothing.
 
 The table gives one run of each target with the verifier's default threads
-on the shared 8-core machine, next to one other job.
+on the shared 8-core machine, next to other jobs (load average 9 to 15).
 
-========================= ============================== ========= ========
-Target                    Configuration                  States    Time (s)
-========================= ============================== ========= ========
-``cache_pipeline``        ``FAULTS`` 0, with liveness    79,358    46
-``cache_pipeline_ways2``  As above with 2 ways           146,459   76
-``cache_parity``          Parity configuration           472,290   52
-========================= ============================== ========= ========
+========================== ============================== ========= ========
+Target                     Configuration                  States    Time (s)
+========================== ============================== ========= ========
+``cache_pipeline``         ``FAULTS`` 0, with liveness    44,800    15
+``cache_pipeline_ways2``   As above with 2 ways           59,271    20
+``cache_parity``           Parity configuration           78,758    9
+``cache_channels``         Two channels, no liveness      397,344   117
+``cache_channels_live``    Two channels, record 0         74,923    88
+                           written, with liveness
+``cache_channels_stall``   As above with a stalled        149,846   57
+                           channel 0
+========================== ============================== ========= ========
 
-The cache switches ``MERGE_COMPLETED``, ``SKIP_PRESENT`` and ``STALE_AT_S0``
-of the model without failures still end in their counterexamples.
-``MERGE_COMPLETED`` fails only in the liveness check after the full search
-(180,580 states), which took 241 s of the 300 s limit in this run.
+Two-Channel Model
+-----------------
+
+With ``CHANNELS`` 2 the model holds records 0 and 2 on channel 0 and
+record 1 on channel 1, all in the one set, so that two records collide on
+channel 0 and each channel has a fill in flight. Each channel has one fill
+entry (fill ID 0) and a wait list of two, and the waiting pool holds three
+entries for the three lookup identities. A fill entry keeps the record's
+index within its channel, as the RTL's tag does, so a compare against the
+other channel's table would match another record. The table gives the parts
+of the fill path that the model steps cycle by cycle.
+
+=================== ==========================================================
+Part                Behaviour
+=================== ==========================================================
+Merge               In s1, against the lane's own channel's entries only.
+                    An entry is mergeable while valid, not stale and its
+                    replay not yet taken. Lane 1 joins lane 0's new fill when
+                    both miss on one record.
+Allocation          A miss with no merge takes a free entry of its channel
+                    while that channel's wait list is empty, or always when
+                    it re-enters from the wait list. Lane 0 allocates first.
+Wait list           Otherwise the lookup parks at the tail of its channel's
+                    list. Both lanes may park in one cycle.
+Cap                 A new pair is taken only while the pool has room for the
+                    lanes in s1 and the new lanes, and each channel's list
+                    count plus its lanes in s1 plus its new lanes is at most
+                    the list size
+Re-entry            The head re-enters on lane 0 while its channel has a free
+                    entry that no re-entry in s1 has claimed, in the s0 order
+                    replay, parity invalidation, command invalidation, retry,
+                    re-entry, new pair. The channels take turns.
+Completion queue    Last beats of both channels, channel 0 first when both
+                    arrive in one cycle. The single replay port takes its
+                    head when no walk runs.
+Install             In s1 one cycle after the replay is taken at s0, unless
+                    the fill is stale or failed. The entry stays valid until
+                    the last waiter's replay step.
+Merge forwarding    A lookup that merges in s1 in the cycle the fill's replay
+                    is taken is linked behind the waiters, and the walk
+                    serves it
+Stale forwarding    An invalidation in s1 in that cycle marks the fill
+                    stale, and the install does not happen
+Error response      Either channel's last beat may carry an error. Its
+                    waiters are answered with the error flag.
+DRAM data           A fill returns the record as it was at the allocation or
+                    at the last beat
+Stalled channel     In ``cache_channels_stall``, channel 0 may stop returning
+                    beats at any cycle and never resume
+=================== ==========================================================
+
+The properties of the cache pipeline model hold in every run. The table gives
+those added for the fill path.
+
+======================================== =========================================
+Property                                 Check
+======================================== =========================================
+Fill ID used once per channel            An entry is never allocated between its
+                                         allocation and the last replay step of
+                                         its fill
+Lookups join their own channel           A lane never joins a fill of the other
+                                         channel
+Re-entry finds its entry                 A lookup that re-enters and neither hits
+                                         nor merges always finds a free entry
+Lists never overflow                     No lookup parks on a full wait list, and
+                                         the completion queue never overflows
+No waiter left behind                    A fill entry is freed only with an empty
+                                         list
+Each lookup in exactly one place         An outstanding lookup is in exactly one
+                                         of the s1 and s2 lanes, a replay step, a
+                                         fill list, a wait list or the repair
+                                         queue, and an answered one in none
+Every lookup completes                   From every state a state with no
+                                         outstanding lookup and no pending
+                                         invalidation is reachable
+Other channel completes while one stalls With channel 0 stalled, a state with no
+                                         outstanding lookup of channel 1 is
+                                         reachable from every state
+======================================== =========================================
+
+The liveness properties are reachability from every state, so a channel may
+delay its beats without bound but is not allowed to withhold them forever,
+except in the stall run. A copy of the stall run whose property names the
+lookups of channel 0 instead fails it after the full search (149,846
+states, 104 s), so the property is evaluated. The model's author had to decide the following
+points, which the design sheet leaves open.
+
+1. Re-entry is a level condition (a free entry not claimed by a re-entry in
+   s1) rather than an event at the free. An event taken while replays hold s0
+   would be lost.
+2. A retry or a re-entry enters only when the pool has room for the lanes in
+   s1 plus one. Parked lookups hold no pool entry and are not counted in the
+   cap on the pool. With three entries and three identities the pool never
+   limits, so this accounting is not checked.
+3. The cap counts every lane in s1 on the channel, whatever its outcome.
+4. A parked retried lookup keeps its retry flag.
+
+The two-channel runs leave out failures, the individual R beats, the AR port
+and its ring reads, the table bases and fill addresses, the landing buffer,
+retired ways, and more than one fill entry per channel. Only records 0 and
+1 are written in ``cache_channels`` and only record 0 in the liveness and
+stall runs, because a run that also writes record 2 explored more than
+1.2 million states without ending its safety search in five minutes. The
+liveness of the full two-channel configuration is therefore not checked.
 
 Findings
 --------
@@ -795,54 +1017,147 @@ The model settled the following points.
 4. The model takes the RTL's order, a parity invalidation ahead of a waiting
    command invalidation and a command invalidation ahead of a retry. The
    reverse order of the two invalidations is not checked.
+5. Because a fill stays mergeable until its replay is taken, two installable
+   fills of one record never exist at once. ``SKIP_PRESENT`` no longer ends
+   in a counterexample (no error in 59,271 states, 19 s, two ways), and the
+   set check before an install only guards against a change of this rule.
+6. ``MERGE_COMPLETED`` is no longer a switch, because joining a returned fill
+   is now the design. Its former counterexample is that of
+   ``NO_MERGE_FORWARD``.
+7. A new lookup that allocates while lookups are parked does not only break
+   fairness. It takes the entry that the head has been sent to claim, and the
+   re-entered lookup finds none (``ALLOCATE_PAST_PARKED``).
+8. Walks of the replay port are contiguous, so after the cycle in which a
+   fill's replay is taken no lookup or invalidation reaches s1 until the walk
+   ends. The entry's life after install start matters only in that cycle.
 
 Counterexamples
 ---------------
 
-With every switch false the parity configuration finds no error. Each switch
-in the table removes one rule and ends in the counterexample given. The
-switches run with the parity configuration (``SCRUB_BUSY`` with two ways,
-``RETRY_UNCOUNTED`` with three lookup identities). In the run of the table
-above each ended within 2 s after 1,135 to 38,278 states. With several
-verifier threads the count at the counterexample varies from run to run.
+With every switch false each run finds no error. Each switch in the table
+removes one rule and ends in the counterexample given. The parity switches
+run with the parity configuration (``SCRUB_BUSY`` with two ways,
+``RETRY_UNCOUNTED`` with three lookup identities), ``STALE_AT_S0`` with one
+channel, and the fill path switches with two channels, record 0 written and
+no liveness. In the run of the table above each ended within 4 s after 38 to
+48,544 states. With several verifier threads the count at the
+counterexample varies from run to run. The Tests column names the cocotb
+cases (module.case) that meet each trace. The cache unit cases run in every
+build (tests ``cache``, ``cache_layout`` and ``cache_large`` and their
+parity forms), and the top-level parity cases in the small build.
 
-=================== ============================== ================================= ===================================
-Switch              Property violated              Trace                             Tests
-=================== ============================== ================================= ===================================
-``RETRY_EARLY``     Retry after the invalidation   A line is installed, a hit fails  cache_parity (data_parity_retry,
-                                                   in copy 0, and its retry enters   data_parity_retry_latency,
-                                                   s1 before the repair              data_parity_burst),
-                                                   invalidation and reads the line   top_parity_cache
-                                                                                     (data_flip_refetch,
-                                                                                     lookup_meets_scrub_invalidation)
-``TAG_UNCHECKED``   Data equals DRAM               Record 0 is installed, its tag    cache_parity (tag_parity_on_lookup,
-                                                   fails so that it names record 1,  tag_parity_other_way,
-                                                   and a lookup of record 1 hits     tag_parity_both_lanes),
-                                                   and receives record 0             top_parity_cache (tag_flip)
-``SCRUB_BUSY``      Data equals DRAM               Records 0 and 1 fill both ways,   cache_parity (scrub_lookup_visits),
-                                                   and a scrub read in a lookup      top_parity_cache
-                                                   cycle of record 0 takes the RAM   (neighbour_lookup_meets_scrub)
-                                                   address, so the lane receives
-                                                   record 1
-``NO_STALE_MARK``   Retried lookup misses          A lookup misses while the         cache_parity
-                                                   record's fill returns and opens   (retry_across_second_fill)
-                                                   a second fill, the first
-                                                   installs, a hit fails, and the
-                                                   second fill returns after the
-                                                   invalidation, installs the
-                                                   record, and the retry hits it
-``RETRY_UNCOUNTED`` Tables never overflow          A second fill of a record is      cache_parity
-                                                   open when a hit on it fails, a    (data_parity_full_fill_table)
-                                                   lookup of the other record
-                                                   accepted in the same cycle takes
-                                                   the last fill entry, and the
-                                                   retry enters and misses with no
-                                                   fill entry free
-=================== ============================== ================================= ===================================
+======================== ============================== ================================= ==================================================
+Switch                   Property violated              Trace                             Tests
+======================== ============================== ================================= ==================================================
+``RETRY_EARLY``          Retry after the invalidation   A line is installed, a hit fails  test_cache_parity.data_parity_retry,
+                                                        in copy 0, and its retry enters   test_cache_parity.data_parity_retry_latency,
+                                                        s1 before the repair              test_cache_parity.data_parity_burst,
+                                                        invalidation and reads the line   test_parity_cache.data_flip_refetch,
+                                                                                          test_parity_cache.lookup_meets_scrub_invalidation
+``TAG_UNCHECKED``        Data equals DRAM               Record 0 is installed, its tag    test_cache_parity.tag_parity_on_lookup,
+                                                        fails so that it names record 1,  test_cache_parity.tag_parity_other_way,
+                                                        and a lookup of record 1 hits     test_cache_parity.tag_parity_both_lanes,
+                                                        and receives record 0             test_parity_cache.tag_flip
+``SCRUB_BUSY``           Data equals DRAM               Records 0 and 1 fill both ways,   test_cache_parity.scrub_lookup_visits,
+                                                        and a scrub read in a lookup      test_parity_cache.neighbour_lookup_meets_scrub
+                                                        cycle of record 0 takes the RAM
+                                                        address, so the lane receives
+                                                        record 1
+``NO_STALE_MARK``        Retried lookup misses          Two hits of record 0 fail in      test_cache_parity.second_failure_across_retry_fill
+                                                        copy 0 and queue two entries.
+                                                        The first retry opens a fill,
+                                                        the second invalidation passes
+                                                        while it is in flight, the fill
+                                                        installs and the second retry
+                                                        hits it
+``RETRY_UNCOUNTED``      Lists never overflow           Two lookups are parked on the     test_cache_parity.retry_with_wait_list_full
+                                                        full wait list when a retry
+                                                        enters without the room check,
+                                                        misses and parks
+``STALE_AT_S0``          No stale line                  The fill returns with data older  test_cache.invalidate_at_fill_return,
+                                                        than a write, the invalidation    test_cache.invalidate_at_install_start
+                                                        is in s1 while s0 takes the
+                                                        replay, and the install uses the
+                                                        stale bit read before it was set
+``NO_MERGE_FORWARD``     No waiter left behind          Records 0 and 2 miss on channel   test_cache.lookup_at_install_start,
+                                                        0, record 2 parks, a lookup of    test_cache.lookup_at_fill_return
+                                                        record 0 merges in s1 as its
+                                                        fill's replay is taken, and the
+                                                        walk ends without it
+``NO_STALE_AT_START``    No stale line                  Record 0's fill returns with the  test_cache.invalidate_at_install_start,
+                                                        old data, record 0's              test_cache.invalidate_at_fill_return
+                                                        invalidation is in s1 as the
+                                                        replay is taken, the fill is not
+                                                        marked and installs the old line
+``FREE_AT_INSTALL``      Fill ID used once per channel  Both lanes miss on record 2 and   test_cache.lookup_at_install_start_full_table
+                                                        open fill 0 of channel 0, and a
+                                                        lookup of record 0 in s1 as its
+                                                        replay is taken allocates the
+                                                        released entry
+``ALLOCATE_PAST_PARKED`` Re-entry finds its entry       A lookup of record 0 after its    test_cache.lookup_beside_reentry
+                                                        invalidation parks behind the
+                                                        stale fill, the replay frees the
+                                                        entry, a new lookup of record 2
+                                                        allocates it as the parked
+                                                        lookup re-enters, and the
+                                                        re-entry finds no entry
+``SHARED_COMPARE``       Lookups join their own channel Both lanes open channel 0's fill  test_cache.same_index_on_both_channels
+                                                        for record 0, and a lookup of
+                                                        record 1 compares against it with
+                                                        the same index and joins it
+======================== ============================== ================================= ==================================================
 
-The counterexamples of ``NO_STALE_MARK`` and ``RETRY_UNCOUNTED`` are
-reached by unit tests only, which drive the fill returns directly. No
-top-level case times a second fill of a record against a failing hit.
+The switches ``NO_STALE_AT_START`` and ``FREE_AT_INSTALL`` act only in the
+cycle in which a replay is taken at s0. ``FREE_AT_INSTALL`` makes the
+released entry visible to s1 in that cycle. An entry released one cycle
+later was not run as a switch.
+
+The rule that each switch from ``NO_STALE_MARK`` on removes was also taken
+out of a copy of the cache RTL, and the unit cases of its row were run
+against the copy in the layout build. The table gives the faults and what
+the cases saw. Every case failed on its own checks except those of the
+first ``SHARED_COMPARE`` fault, and the cache checker's assertions failed as
+well where the table says so.
+
+======================== ======================================== ========================================
+Switch                   Fault in the RTL copy                    Result
+======================== ======================================== ========================================
+``NO_STALE_MARK``        A parity invalidation leaves the fills   The second retry hits the line of the
+                         of its record unmarked                   first retry's fill and is answered with
+                                                                  the error flag
+``RETRY_UNCOUNTED``      A retry enters without waiting for a     The retry parks on the full wait list,
+                         free fill entry of its channel           which overflows (checker as well)
+``STALE_AT_S0``          The install reads the stale mark taken   The old line is installed and served
+                         when s0 takes the replay                 (checker as well)
+``NO_MERGE_FORWARD``     The walk is not extended for a merge at  The merged lookups are never answered
+                         install start
+``NO_STALE_AT_START``    An invalidation leaves the fill whose    The old line is installed and served
+                         replay is taken in that cycle unmarked
+``FREE_AT_INSTALL``      A fill entry is freed, and seen free in  Lookups are never answered (checker as
+                         s1, in the cycle its replay is taken     well)
+``ALLOCATE_PAST_PARKED`` A new lookup allocates while lookups of  New lookups allocate ahead of parked
+                         its channel are parked                   ones, and a re-entry parks again
+                                                                  (checker as well)
+``SHARED_COMPARE``       A lane takes the matches of both         No failure
+                         channels' fill tables
+``SHARED_COMPARE``       As above, with fill entries compared on  Lookups are never answered
+                         the record's index within its channel
+======================== ======================================== ========================================
+
+The RTL keeps the whole record in a fill entry, so a compare against the
+other channel's table never matches and the first ``SHARED_COMPARE`` fault
+changes nothing. The model's entry keeps only the index, as the second
+fault does. A retry in the RTL waits for a free fill entry of its channel
+and never parks, where the model's retry may park once the wait list has
+room, so the ``RETRY_UNCOUNTED`` fault removes that wait.
+
+The faults of ``STALE_AT_S0``, ``NO_STALE_AT_START`` and
+``NO_MERGE_FORWARD`` were also planted on channel 1 alone. The install start
+cases failed on each of them, and ``invalidate_at_fill_return`` and
+``lookup_at_fill_return`` passed. The fill return cases take a new record at
+every offset, so in a two-channel build the channels alternate and each
+meets only half the offsets. The install start cases sweep every offset on
+each channel and check that the meeting cycle was reached.
 
 Running
 =======
@@ -891,11 +1206,18 @@ Task                         Kind         Result Time (s)
 ``bloom_scrub_source``       induction    pass          9
 ``bloom_scrub_reach``        cover, 28    pass         64
 ``bloom_scrub_reach_array``  cover, 20    pass         18
+``cache_fills_channel``      pdr          pass         47
+``cache_fills_reuse``        induction    pass         32
+``cache_fills_reach``        cover, 40    pass         48
 ============================ ============ ====== ========
 
 The scrub tasks were timed in two runs of their own targets side by side,
 one for ``bloom_scrub_reach`` and one for the other five, each with
-``JOBS=1``. They are not part of the 435 s above.
+``JOBS=1``. The cache fill tasks were timed in one run of their own three
+targets, two at a time, on the shared machine (load average about 5).
+Neither is part of the 435 s above. The cache fill tasks map the cache's
+memories to flops, because before that the cover task spent over two
+minutes writing each trace and neared its limit.
 
 Simulation
 ==========
@@ -911,6 +1233,7 @@ after the unit's own checkers, or pass them after the file list to
 
   ../../../formal/dmsn_tracker_formal.sv
   ../../../formal/dmsn_release_formal.sv
+  ../../../formal/dmsn_cache_fills_formal.sv
 
 The progress properties take their bounds from checker parameters
 (``PROGRESS_BOUND`` for the tracker, ``RETIRE_BOUND`` and ``REPORT_BOUND``
@@ -928,6 +1251,26 @@ Test                        Build   Checkers     Result
 ``release_large`` (8 tests) large   release      pass
 ``top_scan`` (10 tests)     small   both         pass
 =========================== ======= ============ ======================
+
+The fill checker adds ``cache_fill_return_outstanding`` in simulation: every
+read beat names an ID in flight on its channel. In the proofs this is the
+responder's assumption, and in simulation it checks the AXI read port and
+the DRAM model. The table gives the runs made with the fill checker bound.
+
+=================================== ======= ========================================
+Test                                Build   Result
+=================================== ======= ========================================
+``cache_layout`` (17 tests)         layout  pass
+``cache_parity_layout`` (17 tests)  layout  pass
+``cache_large`` (17 tests)          large   pass
+``cache_parity_large`` (17 tests)   large   pass
+``top_random_large`` (3 tests)      large   pass
+``top_channels_large`` (10 tests)   large   pass
+=================================== ======= ========================================
+
+A copy of the fill checker whose channel term expects the other channel
+logged 1,344 assertion failures in ``cache_layout``, so the bound checker is
+evaluated.
 
 A copy of each checker with its write-once term made false was run the same
 way. The release copy failed all 8 release tests, and the tracker copy logged
@@ -1073,6 +1416,19 @@ to their latencies in ``dmsn_bloom.sv`` must be copied into it. The array
 task checks the bound on the array's own pipelines, but with free RAM read
 data, so the RAM contents, the probe results and the probe failure count
 are not part of the proof.
+
+The fill properties are proved on the layout build only, with 2 channels of
+4 fills, and the 64 fills a channel of the large build are not run. They
+are stated at the cache's request and return ports, so the AXI read port
+behind them is not part of the proof: its round robin with the ring reads,
+the record address it forms from the base and ``r >> 1``, and its AXI IDs
+on the bus. The proofs claim nothing about progress, so a fill that is
+never requested or a lookup that is never answered passes them. The
+responder returns exactly four beats for every ID, and a DRAM that returns
+an ID not in flight is left to the simulation term. The invariants read the
+fill tables, both request queues, the completion queue, the replay walk and
+stage s1 by hierarchical name, so a rename there stops the elaboration and
+fails the run.
 
 The cache parity model leaves out the following.
 

@@ -21,8 +21,10 @@ Running the Models
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it in ``build/model``. A model passes when it
 reports no error within five minutes. ``make -C model switches`` runs each
-design switch of sections 6, 7.5 and 8.5 and the cache parity switches, and
-passes only when every one of them ends in a counterexample. The models are not part of CI.
+design switch of sections 6, 7.5 and 8.5 and the cache switches of
+Damson-DPI Formal Verification, section Cache Parity Model, and passes only
+when every one of them ends in a counterexample. The models are not part of
+CI.
 
 The table gives the checked configurations and their run times in one
 ``make model`` run on an eight-core build machine. The reassembly rows were
@@ -34,13 +36,22 @@ Model                    Configuration                States       Run time
 ``update_protocol.m``    2 records, 2 walkers,        5,222,985    134 s
                          2 fills, ring of 2,
                          generations up to 6
-``cache_pipeline.m``     2 records, 1 set of 1 way,   79,358       25 s
-                         2 fills, 3 waiting entries,
+``cache_pipeline.m``     2 records, 1 set of 1 way,   44,800       15 s
+                         1 fill entry, wait list of
+                         2, 3 waiting entries,
                          3 lookup identities
-``cache_pipeline.m``     As above with 2 ways         146,459      51 s
-``cache_pipeline.m``     As the first with 1 failing  472,290      52 s
+``cache_pipeline.m``     As above with 2 ways         59,271       20 s
+``cache_pipeline.m``     As the first with 1 failing  78,758       9 s
                          word, lane 0 only, 2 lookup
                          identities, no liveness
+``cache_pipeline.m``     2 channels, 3 records, 1     397,344      117 s
+                         fill entry and a wait list
+                         of 2 a channel, records 0
+                         and 1 written, no liveness
+``cache_pipeline.m``     As above with record 0       74,923       88 s
+                         written, with liveness
+``cache_pipeline.m``     As above with a stalled      149,846      57 s
+                         channel 0
 ``key_rotation.m``       1 class, 2 filters,          4,030,480    159 s
                          2 signatures, 2 key values
                          per bank, ring of 3,
@@ -61,9 +72,9 @@ match). Charges over the output allowance only withhold more cycles, which
 the model's free choice of when the port offers a segment already covers.
 The three reassembly runs and every switch were run again on the release 1.3
 model, with the state counts above and each switch ending in a
-counterexample. The cache rows were run again on the release 1.4 model with
-its parity additions. The two runs without failures kept the state counts
-above, and the parity row was measured on a shared machine.
+counterexample. The cache rows are those of the release 1.5 model, each from
+one run of its target on a shared eight-core machine under load (Damson-DPI
+Formal Verification, section Cache Parity Model).
 
 Update Protocol Model
 =====================
@@ -134,26 +145,30 @@ Stages
 
 One rule is one clock cycle and updates every stage at once from the state
 before the edge. Stage s0 chooses one operation for s1 in the order replay,
-parity invalidation, command invalidation, retried lookup, lookup pair and
-scrub read. Stage s1 carries out exactly that operation, so a lookup, an
-invalidation and an install never meet in one cycle. The table gives the work
-of each stage in the model and in the RTL.
+parity invalidation, command invalidation, retried lookup, wait-list
+re-entry, lookup pair and scrub read. Stage s1 carries out exactly that
+operation, so a lookup, an invalidation and a replay step never meet in one
+cycle. The table gives the work of each stage in the model and in the RTL.
 
 ====== ===================================================================
 Stage  Work
 ====== ===================================================================
-s0     Arbitration. A replay step takes the slot whenever the replay
-       engine has a returned fill or is walking a list. An invalidation
-       takes it next. A lookup pair is accepted only when the fill table
-       and the waiting entries can absorb a miss of every lane in s1 and
-       of every new lane.
+s0     Arbitration. A replay step takes the slot whenever the completion
+       queue holds a fill or a walk is in progress. An invalidation takes
+       it next, then a retry, then the head of a wait list whose channel
+       has a fill entry free for it. A lookup pair is accepted only when
+       the waiting pool and each channel's wait list can absorb every
+       lane in s1 and every new lane.
 s1     Tag compare on both lanes. A hit reads the data RAM. A miss joins
-       a fill that is open, not stale and not returned, or allocates a
-       new fill, and appends a waiting entry to that fill's list. An
-       invalidation clears the line and marks every fill of the record
-       stale. A replay step answers one waiting lookup from the landing
-       buffer and, on the first step of a fill that is neither stale nor
-       failed, installs the line unless the record is already in the set.
+       a fill of its own channel that is valid, not stale and not yet
+       taken for replay. Otherwise it allocates a free entry of its
+       channel while nothing is parked there, or else parks at the tail
+       of the channel's wait list. A re-entered lookup may always
+       allocate. An invalidation clears the line and marks every fill of
+       the record stale. A replay step answers one waiting lookup from
+       the landing buffer. The first step installs the line unless the
+       fill is stale or failed or the record is already in the set, and
+       the last step frees the fill entry.
 s2     Data RAM output and landing data registered. A hit whose data
        word fails its parity check is discarded here and queued for a
        parity invalidation and a retry.
@@ -162,27 +177,50 @@ Output Lanes registered onto ``cache_compare_lane``
 
 In the RTL a hit appears on ``cache_compare_lane`` three cycles after the
 cycle in which its lookup is accepted, and both lanes of a candidate that hit
-appear together. The fill table holds ``FILLS`` entries, one per AXI ID and
-landing slot, and the waiting lists share ``2 FILLS`` entries. Returned fills
-are replayed lowest index first, one waiting lookup per cycle on lane 0.
+appear together. Each channel has a fill table of ``FILLS`` entries, one per
+AXI ID and landing slot, and a wait list of ``CHANNEL_WAITS`` lookups.
+Completed fills of both channels queue for the one replay port, channel 0
+first when both complete in one cycle, and each is replayed one waiting
+lookup per cycle on lane 0. A lookup that merges onto a fill in the cycle
+its replay is taken is linked behind the waiters and served by that walk.
+An invalidation in that cycle marks the fill stale, so the install a cycle
+later does not happen. A retried lookup in the RTL waits in s0 for a free
+fill entry of its channel and may then allocate like a re-entry, so it never
+parks. The model's retry enters once the wait list has room and may park.
 
 The model keeps each waiting list as an ordered queue, and the RTL keeps it as
 a linked list with head and tail pointers. AR issue and the R beats are
 abstracted to one request and one return event per fill. DRAM may return the
-data it held at the request or at the return.
+data it held at the allocation or at the return.
+
+The constant ``CHANNELS`` sets the number of DRAM channels. The one-channel
+runs have one fill entry and a wait list of two, so that lookups park and
+re-enter. With two channels, records 0 and 2 live on channel 0 and record 1
+on channel 1, each channel has one fill entry and a wait list of two, and a
+fill entry keeps only the record's index within its channel. These runs
+check that a lookup joins only fills of its own channel, that a fill ID is
+used once per channel until the last replay step of its fill, that a
+re-entered lookup finds its entry, and that the lookups of channel 1
+complete while channel 0 is stalled. They leave out failures, the
+individual R beats, the AR port and its ring reads, the table bases and fill
+addresses, the landing buffer, retired ways and more than one fill entry per
+channel. Record 2 is never written, because a run that also wrote it did not
+end its safety search within five minutes, so the liveness of that
+configuration is not checked. The parts of the fill path and its properties
+are given in Damson-DPI Formal Verification, section Two-Channel Model.
 
 The constant ``FAULTS`` sets how many tag or data words may fail at once. At
-0 the failure choices, the scrub pointer and the repair queue add no state, so
-the two cache pipeline runs keep their state counts in the run table. The
-parity
-configuration sets it to 1, and its failures, repair queue, scrub, properties
-and switches are given in Damson-DPI Formal Verification, section Cache
-Parity Model.
+0 the failure choices, the scrub pointer and the repair queue add no state.
+The parity configuration sets it to 1, and its failures, repair queue,
+scrub, properties and switches are given in Damson-DPI Formal Verification,
+section Cache Parity Model.
 
 Properties
 ----------
 
-The table lists what the model checks.
+The table lists what the model checks in every configuration. The fill path
+adds the properties of Damson-DPI Formal Verification, section Two-Channel
+Model.
 
 ===================================== =============================================
 Property                              Check
@@ -198,8 +236,8 @@ No lost or repeated answer            Each answer matches an outstanding lookup 
                                       no outstanding lookup and no pending
                                       invalidation is reachable
 Every open fill has a waiter          Until its last replay step
-Tables never overflow                 A miss always finds a fill entry and a
-                                      waiting entry
+Waiting entries suffice               A lookup that joins a fill always finds a
+                                      free waiting entry
 ===================================== =============================================
 
 Decisions
@@ -253,34 +291,26 @@ each ends in the counterexample given. Every row has a directed test in the
 cache unit testbench that fails on RTL built with that alternative (for
 ``INVALIDATE``, RTL whose invalidation leaves the tag valid).
 
-=================== ================================ ========================================= ===========================
-Switch              Property violated                Trace                                     Directed test
-=================== ================================ ========================================= ===========================
-``INVALIDATE``      No stale line (update protocol)  A line is cached, the host writes         ``invalidate_cached_line``
+=================== ================================ ========================================= ================================
+Switch              Property violated                Trace                                     Test
+=================== ================================ ========================================= ================================
+``INVALIDATE``      No stale line (update protocol)  A line is cached, the host writes         test_cache.invalidate_cached_line
 false                                                delete_gen and posts DELETE, the engine
                                                      commits without invalidating, and the
                                                      old line stays valid
-``INSTALL_STALE``   No stale line (update protocol)  A fill reads DRAM, the host writes        ``invalidate_racing_fill``
+``INSTALL_STALE``   No stale line (update protocol)  A fill reads DRAM, the host writes        test_cache.invalidate_racing_fill
 true                                                 delete_gen, the invalidation marks the
                                                      fill stale and completes, and the fill
                                                      returns and installs the old record
-``MERGE_COMPLETED`` No lost answer (liveness)        A lookup accepted while its fill's last   ``lookup_at_fill_return``
-true                                                 beat arrives joins the returned fill in
-                                                     s1 as the replay walk starts from the
-                                                     list without it, and is never answered
-``SKIP_PRESENT``    One way per record (2 ways)      A lookup misses after fill A returned     ``lookup_at_fill_return``
-true                                                 and starts fill B, A installs, and B
-                                                     installs the record into a second way
-``STALE_AT_S0``     No stale line (cache pipeline)   The fill returns, the invalidation is in  ``invalidate_at_fill_return``
-true                                                 s1 while s0 picks the fill for replay,
-                                                     and the install in the next cycle uses
-                                                     the stale mark read before it was set
-=================== ================================ ========================================= ===========================
+=================== ================================ ========================================= ================================
 
-``invalidate_at_fill_return`` and ``lookup_at_fill_return`` offer the
-invalidation or the lookup on each cycle from six before to nine after the
-cycle in which the fill's last beat reaches the cache, so the traces above
-are met at their exact cycle.
+The switches of the cache pipeline model, with their counterexamples and the
+tests that meet them, are given in Damson-DPI Formal Verification, section
+Cache Parity Model. Release 1.5 removed ``MERGE_COMPLETED``, because a lookup
+now joins a returned fill until its replay is taken, and its former trace is
+that of ``NO_MERGE_FORWARD``. ``SKIP_PRESENT`` no longer ends in a
+counterexample, because no two installable fills of one record exist at
+once, and it is kept out of ``make -C model switches``.
 
 Key Rotation Model
 ==================
