@@ -51,7 +51,12 @@ module dmsn_cache
   localparam int CHANNEL_BITS = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int FILL_SLOTS = CHANNELS * FILLS;
   localparam int FILL_SLOT_BITS = $clog2(FILL_SLOTS);
-  localparam int WAITS = 2 * FILL_SLOTS;
+  // Two waiting entries a fill, but at most 32 beyond one a fill, so that
+  // the large build's pool stays within the largest flop array synthesis
+  // builds (160 entries of 49 bits)
+  localparam int WAITS_WANTED = 2 * FILL_SLOTS;
+  localparam int WAITS_FLOPS = FILL_SLOTS + 32;
+  localparam int WAITS = (WAITS_WANTED < WAITS_FLOPS) ? WAITS_WANTED : WAITS_FLOPS;
   localparam int WAIT_BITS = $clog2(WAITS);
   localparam int WAIT_COUNT_BITS = $clog2(WAITS + 1);
   localparam int FILL_COUNT_BITS = $clog2(FILLS + 1);

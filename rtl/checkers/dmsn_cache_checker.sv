@@ -843,6 +843,33 @@ module dmsn_cache_checker
   scrub_pass_done :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_pass);
 
+  // ==========================================================================
+  // Reset cover
+  // ==========================================================================
+
+  // A retry is under way from the failing hit until the retried lookup's
+  // wait entry is replayed. The cover takes no disable iff, because the
+  // reset is the event, and the first clock edge always samples rst_n low.
+  logic [WAITS-1:0] retry_wait_q;
+  logic             retry_in_progress;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_wait_q <= '0;
+    end else begin
+      retry_wait_q <= retry_wait_q & wait_valid;
+      if (s1_retry_q && lane_join[0]) begin
+        retry_wait_q[lane_wait_0] <= 1'b1;
+      end
+    end
+  end
+
+  assign retry_in_progress = (retries_q != '0) || s1_retry_q
+                          || ((retry_wait_q & wait_valid) != '0);
+
+  reset_during_retry :
+  cover property (@(posedge clk) rst_n && retry_in_progress ##1 !rst_n);
+
 endmodule
 
 bind dmsn_cache dmsn_cache_checker #(

@@ -48,6 +48,7 @@ KIND_NAMES = ("on_use", "by_scrub", "hard", "on_set")
 
 # s1 operation codes of the cache
 OP_NONE = 0
+OP_LOOKUP = 1
 OP_INVALIDATE = 2
 
 

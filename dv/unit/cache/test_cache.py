@@ -584,3 +584,229 @@ async def error_on_one_channel(dut):
     assert [r["channel"] for r in errors] == [cache_bench.channel_of(failing)]
     await drain(bench)
     finish(bench)
+
+
+@cocotb.test()
+async def set_occupancy_one_channel(dut):
+    """A whole cache of records of one channel stays cached, so every set
+    holds four of them and no set is left unused."""
+    bench = await setup(dut, 21)
+    bench.arready_rate = 1.0
+    lines = cache_bench.CACHE_SETS * cache_bench.CACHE_WAYS
+    records = bench.channel_records(0, lines, 0)
+    first = []
+    for record in records:
+        first += bench.lookup([record])
+    await wait_answers(bench, first, limit=40 * lines + 4000)
+    reads = len(bench.requests)
+    keys = []
+    for record in records:
+        keys += bench.lookup([record])
+    await wait_answers(bench, keys, limit=4 * lines + 2000)
+    for key in keys:
+        assert result(bench, key)["latency"] == HIT_LATENCY, f"lookup {key} missed"
+    assert len(bench.requests) == reads, "a record of a full cache was read again"
+    await drain(bench)
+    finish(bench)
+
+
+# ----------------------------------------------------------------------------
+# Fill table and wait list corners
+# ----------------------------------------------------------------------------
+
+RECORD_MASK = (1 << cache_bench.RECORD_BITS) - 1
+
+
+def in_flight(bench, channel):
+    return field(bench.dut.u_cache.fills_in_flight.value, channel,
+                 count_width(cache_bench.FILLS))
+
+
+def parked(bench, channel):
+    return field(bench.dut.u_cache.parked_count.value, channel,
+                 count_width(cache_bench.CHANNEL_WAITS))
+
+
+def s1_lookups(bench):
+    """Records of the lookups in the tag stage, lane 0 first."""
+    cache = bench.dut.u_cache
+    if int(cache.s1_op_q.value) != cache_bench.OP_LOOKUP:
+        return []
+    width = len(bench.dut.lookup_0)
+    value = int(cache.s1_lookup_q.value)
+    valid = int(cache.s1_valid_q.value)
+    return [(value >> (lane * width)) & RECORD_MASK for lane in range(2) if (valid >> lane) & 1]
+
+
+def lane_outcome(cache, lane):
+    for name in ("hit", "lane_merge", "lane_alloc", "lane_park"):
+        if (int(getattr(cache, name).value) >> lane) & 1:
+            return name.replace("lane_", "")
+    return "none"
+
+
+async def hold_fills(bench, channel, count, start):
+    """Open count fills on a channel whose data DRAM holds back."""
+    records = bench.channel_records(channel, count, start)
+    bench.dram.hold_records.update(records)
+    keys = []
+    for record in records:
+        keys += bench.lookup([record])
+    for _ in range(40 * count + 200):
+        if in_flight(bench, channel) >= count:
+            break
+        await RisingEdge(bench.dut.clk)
+    assert in_flight(bench, channel) >= count, f"channel {channel}: held fills not open"
+    return records, keys
+
+
+async def release_fills(bench, records, keys):
+    bench.dram.hold_records.difference_update(records)
+    await wait_answers(bench, keys, limit=4000)
+
+
+@cocotb.test()
+async def lookup_at_install_start_full_table(dut):
+    """With every fill entry of a channel in use, a lookup of another record
+    of the channel meets the cycle in which a fill's replay starts. It parks
+    and re-enters after the walk, and the walk serves its own waiters only,
+    on each channel."""
+    bench = await setup(dut, 18, cycles=200000)
+    bench.arready_rate = 1.0
+    latency = 120
+    bench.dram.latency = (latency, latency)
+    cache = dut.u_cache
+    fills = cache_bench.FILLS
+    met = collections.Counter()
+
+    def watch():
+        if not int(cache.replay_start.value):
+            return
+        channel = int(cache.replay_channel.value)
+        replayed = int(cache.replay_lookup.value) & RECORD_MASK
+        if in_flight(bench, channel) == fills and any(
+                cache_bench.channel_of(r) == channel and r != replayed
+                for r in s1_lookups(bench)):
+            met[channel] += 1
+
+    bench.monitors.append(watch)
+    for channel in range(cache_bench.CHANNELS):
+        held, held_keys = await hold_fills(bench, channel, fills - 1, 1500)
+        records = iter(bench.channel_records(channel, 40, 1600))
+        for offset in range(-3, 5):
+            record, other = next(records), next(records)
+            key = bench.lookup([record, record])
+            while not reads_of(bench, record):
+                await RisingEdge(dut.clk)
+            ar_cycle = reads_of(bench, record)[0]["cycle"]
+            extra = []
+            bench.timed[ar_cycle + latency + 4 + offset].append(
+                lambda r=other: extra.extend(bench.lookup([r])))
+            await ClockCycles(dut.clk, latency + 12)
+            await wait_answers(bench, key + extra)
+            for answer in (result(bench, k) for k in key + extra):
+                assert answer["error"] == 0 and answer["version"] == 0, f"offset {offset}: {answer}"
+            assert len(reads_of(bench, record)) == 1 and len(reads_of(bench, other)) == 1, \
+                f"offset {offset}: reads"
+            await ClockCycles(dut.clk, 4)
+        assert met[channel] > 0, f"channel {channel}: no lookup at a full table's install start"
+        await release_fills(bench, held, held_keys)
+    dut._log.info("install starts met with a full table: %s", dict(met))
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def lookup_beside_reentry(dut):
+    """A new lookup of another record of the channel reaches the tag stage
+    as a freed fill entry lets the head of the wait list re-enter. The new
+    lookup parks behind the head, and the re-entry takes the entry, on each
+    channel."""
+    bench = await setup(dut, 19, cycles=200000)
+    bench.arready_rate = 1.0
+    latency = 120
+    bench.dram.latency = (latency, latency)
+    cache = dut.u_cache
+    fills = cache_bench.FILLS
+    met = collections.Counter()
+    reentries = []
+    overtaking = []
+
+    def watch():
+        if int(cache.s1_op_q.value) != cache_bench.OP_LOOKUP:
+            return
+        if int(cache.s1_reentry_q.value):
+            reentries.append(lane_outcome(cache, 0))
+            return
+        if int(cache.s1_retry_q.value):
+            return
+        for lane, record in enumerate(s1_lookups(bench)):
+            channel = cache_bench.channel_of(record)
+            if parked(bench, channel) and in_flight(bench, channel) < fills:
+                met[channel] += 1
+                outcome = lane_outcome(cache, lane)
+                if outcome == "alloc":
+                    overtaking.append((bench.cycle, record))
+
+    bench.monitors.append(watch)
+    for channel in range(cache_bench.CHANNELS):
+        held, held_keys = await hold_fills(bench, channel, fills - 1, 1700)
+        records = iter(bench.channel_records(channel, 40, 1800))
+        for offset in range(-3, 5):
+            record, waiting, other = next(records), next(records), next(records)
+            key = bench.lookup([record])
+            while not reads_of(bench, record):
+                await RisingEdge(dut.clk)
+            ar_cycle = reads_of(bench, record)[0]["cycle"]
+            key += bench.lookup([waiting])
+            extra = []
+            # The walk of one waiter frees the entry two cycles after the
+            # last beat reaches the cache
+            bench.timed[ar_cycle + latency + 6 + offset].append(
+                lambda r=other: extra.extend(bench.lookup([r])))
+            await ClockCycles(dut.clk, latency + 12)
+            await wait_answers(bench, key + extra)
+            for answer in (result(bench, k) for k in key + extra):
+                assert answer["error"] == 0 and answer["version"] == 0, f"offset {offset}: {answer}"
+            await ClockCycles(dut.clk, 4)
+        assert met[channel] > 0, f"channel {channel}: no new lookup beside a re-entry"
+        await release_fills(bench, held, held_keys)
+    dut._log.info("new lookups beside parked ones: %s, re-entries: %s", dict(met),
+                  collections.Counter(reentries))
+    assert not overtaking, f"new lookups allocated past parked ones: {overtaking}"
+    assert reentries and "park" not in reentries, f"re-entries {reentries}"
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def same_index_on_both_channels(dut):
+    """Records 0 and 1, at the same index of each channel, are in flight at
+    once, and every lookup joins its own channel's fill only. The second
+    round takes other fill IDs on channel 0."""
+    bench = await setup(dut, 20)
+    bench.arready_rate = 1.0
+    bench.dram.latency = (150, 150)
+    for first, second, before in ((0, 1, None), (3, 2, 4)):
+        keys = []
+        if before is not None:
+            keys += bench.lookup([before])
+        keys += bench.lookup([first])
+        while not reads_of(bench, first):
+            await RisingEdge(dut.clk)
+        keys += bench.lookup([second]) + bench.lookup([first, second]) \
+            + bench.lookup([second, first])
+        await wait_answers(bench, keys)
+        for record in (first, second):
+            reads = reads_of(bench, record)
+            assert len(reads) == 1, f"record {record} read {len(reads)} times"
+            assert reads[0]["channel"] == cache_bench.channel_of(record)
+        for key in keys:
+            answer = result(bench, key)
+            assert answer["error"] == 0 and answer["version"] == 0, f"{key}: {answer}"
+            assert answer["latency"] > HIT_LATENCY, f"{key} hit before its fill returned"
+        hits = bench.lookup([first, second])
+        await wait_answers(bench, hits)
+        assert all(result(bench, k)["latency"] == HIT_LATENCY for k in hits)
+    await drain(bench)
+    finish(bench)

@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import cache_bench
 from cache_bench import DATA_BITS, HIT_LATENCY, OP_INVALIDATE, OP_NONE, PARITY_WORD_BITS
-from test_cache import drain, finish, reads_of, result, setup, wait_answers
+from test_cache import (drain, finish, hold_fills, in_flight, lane_outcome, parked, reads_of,
+                        release_fills, result, setup, wait_answers)
 
 RECORD_MASK = (1 << cache_bench.RECORD_BITS) - 1
 RETRY_CYCLES = 4
@@ -413,6 +414,113 @@ async def retry_after_joined_return(dut):
         assert bench.counts["data_parity"] == failures + 1, f"offset {offset}: failures"
         assert len(reads) == 2 and reads[-1]["cycle"] > sent, \
             f"offset {offset}: retry not served by a fill issued after the failing hit"
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def second_failure_across_retry_fill(dut):
+    """Two hits fail on one word of a way with a stuck bit. The first retry
+    takes the channel's last fill entry, and the second invalidation passes
+    while that fill is out, so the fill must not install and the second
+    retry is answered from a fill of its own."""
+    bench = await setup(dut, 40)
+    bench.scrub(False)
+    bench.arready_rate = 1.0
+    cache = dut.u_cache
+    fills = cache_bench.FILLS
+    set_index = 2 % cache_bench.CACHE_SETS
+    record = bench.record_in(set_index, 1, cache_bench.CHANNELS - 1)
+    channel = cache_bench.channel_of(record)
+    await fetch(bench, record)
+    way = bench.way_of(record)
+    held, held_keys = await hold_fills(bench, channel, fills - 1, 2000)
+    invalidations = []
+
+    def watch():
+        if int(cache.s1_op_q.value) == OP_INVALIDATE and not int(cache.s1_command_q.value) \
+                and s1_record(cache) == record:
+            invalidations.append((bench.cycle, in_flight(bench, channel)))
+
+    bench.monitors.append(watch)
+    bench.dram.latency = (60, 60)
+    bit = 64 * 4 + 9
+    value = 1 - ((int(bench.data_word(set_index, way, 0).value) >> bit) & 1)
+    await quiet(bench)
+    fault = cocotb.start_soon(stuck_bit(bench, set_index, way, bit, value))
+    failing = bench.lookup([record]) + bench.lookup([record])
+    await wait_answers(bench, failing)
+    for key in failing:
+        answer = result(bench, key)
+        assert answer["error"] == 0 and answer["version"] == 0, f"{key}: {answer}"
+        assert answer["latency"] > HIT_LATENCY
+    assert len(invalidations) == 2, f"parity invalidations {invalidations}"
+    assert invalidations[1][1] == fills, \
+        f"no retry fill out at the second invalidation: {invalidations}"
+    reads = reads_of(bench, record)
+    assert len(reads) == 3, f"{len(reads)} reads, so a retry was not served by a fill of its own"
+    assert reads[2]["cycle"] > invalidations[1][0]
+    assert bench.counts["data_parity"] == 2 and bench.counts["hard"] == 0
+    assert bench.counts["retired"] == 0
+    fault.cancel()
+    await release_fills(bench, held, held_keys)
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def retry_with_wait_list_full(dut):
+    """A hit fails while every fill entry of its channel is in use, and the
+    channel's wait list fills up behind it. The retry waits for a fill entry
+    and never parks, and every lookup is answered once."""
+    bench = await setup(dut, 41)
+    bench.scrub(False)
+    bench.arready_rate = 1.0
+    cache = dut.u_cache
+    waits = cache_bench.CHANNEL_WAITS
+    record = bench.channel_records(cache_bench.CHANNELS - 1, 1, 2100)[0]
+    channel = cache_bench.channel_of(record)
+    await fetch(bench, record)
+    set_index, way = bench.set_of(record), bench.way_of(record)
+    held, held_keys = await hold_fills(bench, channel, cache_bench.FILLS, 2200)
+    retries = []
+
+    def watch():
+        if int(cache.s1_retry_q.value):
+            retries.append((parked(bench, channel), lane_outcome(cache, 0)))
+
+    bench.monitors.append(watch)
+    cold = bench.channel_records(channel, waits, 2400)
+    keys = []
+    for other in cold[:waits - 2]:
+        keys += bench.lookup([other])
+    for _ in range(20 * waits):
+        if parked(bench, channel) == waits - 2:
+            break
+        await RisingEdge(dut.clk)
+    assert parked(bench, channel) == waits - 2, "lookups did not park"
+    await quiet(bench)
+    bench.flip_data(set_index, way, 64 * 2 + 3, copies=(0,))
+    failing = bench.lookup([record, cold[waits - 2]])
+    keys += failing + bench.lookup([cold[waits - 1]])
+    await ClockCycles(dut.clk, 30)
+    assert parked(bench, channel) == waits, f"wait list holds {parked(bench, channel)}"
+    assert int(cache.repair_count.value) > 0, "no retry waiting"
+    assert not retries, f"retry entered with no fill entry free: {retries}"
+    bench.dram.hold_records.discard(held[0])
+    for _ in range(2000):
+        if retries:
+            break
+        await RisingEdge(dut.clk)
+    assert retries == [(waits, "alloc")], f"retries {retries}"
+    await release_fills(bench, held, held_keys)
+    await wait_answers(bench, keys, limit=4000)
+    answer = result(bench, failing[0])
+    assert answer["error"] == 0 and answer["version"] == 0 and answer["latency"] > HIT_LATENCY
+    for key in keys:
+        answer = result(bench, key)
+        assert answer["error"] == 0 and answer["version"] == 0, f"{key}: {answer}"
+    assert bench.counts["data_parity"] == 1
     await drain(bench)
     finish(bench)
 
