@@ -23,14 +23,20 @@ The diagram shows the units and the main flows between them.
 
 ::
 
-  s_axis -> ingress -> window -> hash -> bloom -> collector -> tracker -> cache -> axi_read -> m_axi
-             |  ^                          ^                    |   ^      |         ^
-             |  | credit, rate match       | filter writes      |   |      v         |
-             v  |                          |                    v   |   compare <-- history
-          history ----------------> release (reorder, report) <-+   |                ^
-                                      |                             |                |
-                                    m_axis              command engine -- ring reads-+
+                                                                            +-> axi_read 1 -> m_axi1
+                                                                            |
+  s_axis -> ingress -> window -> hash -> bloom -> collector -> tracker -> cache -> axi_read 0 -> m_axi
+             |  ^                          ^                    |   ^      |                ^
+             |  | credit, rate match       | filter writes      |   |      v                |
+             v  |                          |                    v   |   compare <-- history |
+          history ----------------> release (reorder, report) <-+   |                       |
+                                      |                             |                       |
+                                    m_axis              command engine -- ring reads -------+
                                                         registers (s_axil, irq)
+
+Every DRAM channel has its own AXI read port. In the one-channel build
+``dmsn_top`` drives channel 1's ``m_axi1_arvalid`` and ``m_axi1_rready`` low and
+leaves its inputs unused, and ``dmsn_top_small`` ties those inputs to 0.
 
 Units
 =====
@@ -54,14 +60,16 @@ Bloom array     ``dmsn_bloom``       9 filters x 8 segments x (2 x copies + 2) R
 Collector       ``dmsn_collector``   Hit FIFO
 History         ``dmsn_history``     Line RAM (two read copies), packet table
 Tracker         ``dmsn_tracker``     Bucket table RAM, entries, match store
-Cache           ``dmsn_cache``       Tags and tag parity in flops, data RAM with two read
-                                     ports and 12 parity columns, fill table, landing
-                                     buffers, scrub pointer
+Cache           ``dmsn_cache``       Tags, tag parity and the suspect and retired bits of
+                                     every way in flops, data RAM with two read ports and
+                                     12 parity columns, one fill table, landing buffer
+                                     and wait list per channel, completion queue, scrub
+                                     pointer
 Comparator      ``dmsn_compare``     Pipeline flops
 Release         ``dmsn_release``     Reorder RAM, two report slots
 Command engine  ``dmsn_command``     Descriptor prefetch buffer, one in-use flop per
                                      extension row (1,024, or 16 in the layout build)
-AXI read port   ``dmsn_axi_read``    Flops
+AXI read port   ``dmsn_axi_read``    Flops, one instance per DRAM channel
 Registers       ``dmsn_regs``        Flops, counter snapshot, key words and key
                                      matrices of both banks
 =============== ==================== =========================================================
@@ -259,10 +267,12 @@ Bloom array     33-bit words, a second shadow per segment, parity check in
                 the probe path, filter scrub, repairs in the write pipeline,
                 set done and failed flags to the engine
 Cache           Tag and data parity, checks on lookup, parity invalidation
-                and retry of a failed hit, cache scrub
+                and retry of a failed hit, cache scrub, suspect and retired
+                ways
 Command engine  An ADD or INSERT completes on the done of its last set and
                 fails with ERR_PARITY when a set failed
-Registers       SCRUB_ENABLE, PARITY_LOG, seven counters and two causes
+Registers       SCRUB_ENABLE, PARITY_LOG, CACHE_RETIRED, eight counters and
+                two causes
 =============== =============================================================
 
 Filter words
@@ -316,13 +326,135 @@ scrub takes only cycles in which the tag stage is empty, and a lookup's own
 check counts as the visit of its line. The scrub never lowers the retire
 rate of one candidate a cycle.
 
+Every way has a suspect bit, a refilled bit and a retired bit in flops,
+cleared by reset (``dmsn_cache_health``). A failing data check, on a hit or a
+scrub read, sets the way's suspect bit, an install into a suspect way sets
+its refilled bit, and a passing check clears both. A failing check on a
+suspect way that has been refilled retires the way, so two hits on one upset
+line before its invalidation retire nothing. Its
+tag entry is cleared, the retired bit keeps it out of the hit compare and the
+install choice, and the event goes to the parity log as kind HARD. A way with
+a stuck data bit would otherwise fail after every refill and cost a DRAM
+latency each time. A set whose four ways are all retired installs nothing,
+and its lookups are served by the replay of their fills.
+
+DRAM Channels
+=============
+
+The large and layout builds read records over two DRAM channels, interleaved
+by bit 0 of the record index, and the small build keeps one. Each channel has
+its own fill table, landing buffer and wait list in the cache and its own AXI
+read port, and the two channels share the tag stage, the data RAM and one
+install port. The table gives the storage of each channel.
+
+=================================== ======== ======== ========
+Per channel                         Large    Small    Layout
+=================================== ======== ======== ========
+Fill entries                        64       16       4
+Landing buffer (bytes)              6,144    1,536    384
+Wait-list entries                   32       8        4
+AXI ID bits, channel 0              7        7        7
+AXI ID bits, channel 1              6        --       6
+=================================== ======== ======== ========
+
+Set index
+---------
+
+In the two-channel builds the set index is ``record[SET_BITS:1]``, and the tag
+keeps every other bit, bit 0 included. The one-channel build keeps
+``record[SET_BITS-1:0]``. Bit 0 names the channel, so a table whose live
+records all sit in one channel would otherwise leave half the sets unused
+(DR-43).
+
+Miss path
+---------
+
+A lookup compares its record with the fills of its own channel only, in the
+tag-compare stage S1 beside the tag compare, so neither the hit path nor the
+miss path gains a cycle (DR-41). A fill is mergeable while its entry is
+valid, it is neither stale nor failed by an error response, and its replay
+has not been taken for install. In S1
+each lane that misses takes one of the outcomes below, in this order.
+
+* Merge: a mergeable fill holds the record, and the lookup joins the end of
+  its waiting list. Lane 1 joins lane 0's fill when both miss on one record,
+  and lane 0 allocates first.
+* Allocate: the channel has a free fill entry and its wait list is empty, or
+  the lookup re-enters from the wait list.
+* Park: the lookup goes to the tail of its channel's wait list, a FIFO of
+  lookups. Both lanes may park in one cycle, and the lookup's tracker entry
+  stays busy meanwhile.
+
+The lookup stage never waits for a fill entry, so a full channel stops
+neither hits nor the other channel's misses (DR-40). It takes a new lookup
+pair only when the waiting pool has room, as before, and each channel's wait
+list has room for every lane that could park on it. The lookups on the list
+plus the lanes of the channel in S1 plus every new lane must be at most
+``CHANNEL_WAITS``, which caps the lookups parked on one channel. The new
+lanes are counted against both channels, because their channel bits are not
+decoded in S0, and so the ready to the tracker depends on registers alone.
+A fill that has received an error response is not mergeable, so a later
+lookup reads the record again. A retried lookup never parks: it enters S0
+only when its channel has a free fill entry, and a queued retry holds back
+re-entries and new lookups, so the repair queue stays within its depth.
+
+When a channel frees a fill entry and its wait list is not empty, the head
+of the list re-enters the pipeline on lane 0. The S0 arbiter takes, in
+order, replays, parity invalidations, command invalidations, repair retries,
+wait-list re-entries and new lookups, and the two channels' re-entries
+alternate. A re-entering lookup may hit in S1, because its line can have
+arrived meanwhile, or merge, or allocate the entry that was freed.
+
+Install and completion
+----------------------
+
+Each fill has a reserved landing slot in its channel's buffer, which keeps
+the three beats of 256 bits that hold the record's 96 used bytes, so
+``m_axi_rready`` and ``m_axi1_rready`` never fall. The last beat of a fill
+puts it in the completion queue, which both channels share, channel 0 first
+when both complete in one cycle. The one install and replay port serves the
+queue in order.
+
+A fill's install starts in the cycle its first replay is taken at S0, which
+reads the landing slot, and the tag write follows one cycle later in S1. The
+entry stays valid, keeps its ID, is compared and can be marked stale until
+its last waiter has replayed. Two meetings at the install start are
+forwarded.
+
+* A lookup in S1 that merges onto fill F in the cycle F's replay is taken at
+  S0 is linked behind F's waiters, and the walk is extended to serve it.
+* An invalidation in S1 in that cycle marks F stale. The install one cycle
+  later sees the mark and does not install, and F's waiters are served with
+  the fetched data.
+
+A read that returns an error response on any beat completes its fill's
+waiters with the scan error, and the other channel's fills are unaffected.
+``cache_ingress_fill_pending`` is raised while a fill of either channel is in
+flight.
+
+AXI read ports
+--------------
+
+``dmsn_axi_read`` takes the parameter ``CHANNEL``. Channel 0 arbitrates ring
+reads and fills round robin, so each waits at most one grant of the other,
+and ring reads use ID 127. Channel 1 carries fills only. A fill's address is
+``base + (record >> 1) x 128`` in the two-channel builds and
+``base + record x 128`` in the one-channel build. The 64-bit add stays split
+over two stages, the low half with its carry when the request is taken and
+the high half when it is loaded into AR. Both halves of the base are
+captured when the request is taken, so a base write between the two stages
+cannot give an address mixed from two values. Each port counts its own read
+requests, read beats and error beats, and both raise the one DRAM_ERROR
+cause.
+
 Testbench Access
 ================
 
-Bulk tests load the filters, the bucket table and DRAM through a backdoor.
-The RAM wrappers keep their contents in ``g_flops.memory`` of every
-``dmsn_ram_1r1w`` instance. The table gives the instance paths below
-``u_top``.
+Bulk tests load the filters, the bucket table and DRAM through a backdoor,
+and the figure tests sample the occupancy of the miss path. The RAM wrappers
+keep their contents in ``g_flops.memory`` of every ``dmsn_ram_1r1w``
+instance. The table gives the instance and net paths below ``u_top``, where
+``c`` is the channel.
 
 =================================== ==================================================
 Array                               Instances
@@ -342,6 +474,11 @@ Cache data                          ``u_cache.u_data.g_copy[p].u_copy`` for lane
 Cache tags                          ``u_cache.tag_q[set][way]``,
                                     ``tag_valid_q[set][way]`` and
                                     ``tag_parity_q[set][way]`` (flops, not a RAM)
+Fill entries in use per channel     ``u_cache.fills_in_flight[c]``
+Lookups on each wait list           ``u_cache.parked_count[c]``
+Lookups parked this cycle           ``u_cache.park_pushes[c]``, a count of 0 to 2
+Tracker entries in use              ``TRACKER_ENTRIES`` minus
+                                    ``u_tracker.u_entries.available_q``
 =================================== ==================================================
 
 Pipeline Stages
@@ -380,6 +517,21 @@ Collector    5       C0 FIFO write or drop. C1 head beat read. C2 next hit and
 Tracker      3       T0 accept and bucket read. T1 sixteen fingerprint
                      compares. T2 resolve, allocate, queue lookups. Results
                      reach the reorder write 3 cycles after the comparator
+Cache        3       S0 arbiter: replays, parity invalidations, command
+                     invalidations, repair retries, wait-list re-entries
+                     (channels alternating), new lookups. S1 tag compare
+                     and tag parity, compare with the own channel's fills,
+                     merge, allocation or park, install tag write. S2 data
+                     RAM read and data parity check, then the lane register
+AXI read     2, 1    One port per channel. Fill request: low half of the
+                     address with its carry, base captured. AR: high half,
+                     round robin with ring reads on channel 0. R: beat
+                     register to the cache or the engine
+Miss path    L + 44  S1 allocation, fill request and AR (AXI read port),
+                     DRAM latency ``L``, four R beats into the landing slot,
+                     completion queue, replay at S0, install and data read,
+                     comparator and result. The 44 cycles beyond ``L`` are
+                     the four beats and the budget of section Budgets
 Comparator   5       Window request. S1 parse and masks. S2 offset and depth.
                      S3 byte compares and generation halves. S4 combine
 History      3, 1, 2 Window read, packet-table read, beat read
@@ -474,8 +626,24 @@ History buffer              Largest packet (288 beats) plus 400 cycles of
                             verification delay is about 700 of 2,048 beats;
                             small build 1,552 of 4,096
 Reorder buffer              0.55 candidates per beat x 400 cycles = 220 of 512
-Fills in flight             32 (16 in the small build), so 32 / 250 = 0.13
-                            misses per cycle at 250 cycles of DRAM latency
+Fills in flight             64 a channel (16 in the small build). An entry
+                            is held for a fill's whole life, the DRAM
+                            latency, four R beats, the wait in the completion
+                            queue and the replay walk. At 0.2 fills a cycle a
+                            channel and 250 cycles of DRAM latency about 53
+                            entries of a channel are busy, and bit 0 splits
+                            the misses at random, so a channel is full at
+                            times and its misses park (DR-40, DR-42)
+Landing buffers             One slot per fill entry, the three kept beats of
+                            256 bits, 6,144 bytes a channel in the large
+                            build. A reserved slot lets ``rready`` stay high
+Miss path                   A miss candidate holds its tracker entry for the
+                            DRAM latency, four R beats and the stages of the
+                            miss path. At 0.4 fills a cycle over both
+                            channels and 250 cycles of DRAM latency, a budget
+                            of about 40 cycles for those stages keeps about
+                            122 of the 128 tracker entries busy (interface
+                            specification, section Timing)
 Latency                     Pipeline sum: ingress 4, window 1, hash 2, Bloom
                             array 4, collector 5, tracker 3, release 8, about
                             27 cycles for a packet's last beat with no
@@ -535,7 +703,9 @@ Long signatures  12,000 of the 16,384 signatures are 16 bytes or longer, 16
 Accuracy         2,048 random keys in every class
 Latency          One-beat packets back to back, every fourth packet longer and
                  holding true matches, output always ready. The miss variant
-                 keeps misses within the fills in flight per DRAM latency
+                 keeps each channel's misses within its fills in flight per
+                 DRAM latency, with both channels at 250 cycles and with one
+                 channel at 100 and the other at 400
 Adversarial      Payload of "a" with case-sensitive "aa" and case-insensitive
                  "AA", so every position is a true match of two records
 ================ =============================================================

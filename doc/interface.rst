@@ -8,9 +8,10 @@ Damson-DPI scans the payload of one Ethernet port for literal signatures of 2
 to 64 bytes. Payload enters on an AXI4-Stream slave and leaves unchanged on an
 AXI4-Stream master, and every packet is followed on the output by one report
 record that lists the signatures found in it. Signature records live in DRAM
-and are read through a read-only AXI4 master. An AXI4-Lite slave holds the
-registers, counters and one interrupt. One clock (``clk``) and one active-low
-asynchronous reset (``rst_n``) drive the whole block.
+and are read through one read-only AXI4 master per DRAM channel, two in the
+large and layout builds and one in the small build. An AXI4-Lite slave holds
+the registers, counters and one interrupt. One clock (``clk``) and one
+active-low asynchronous reset (``rst_n``) drive the whole block.
 
 This document states everything that can be seen at the ports. All multi-byte
 fields in memory and on the streams are little-endian, and byte 0 of a beat is
@@ -22,28 +23,30 @@ Builds
 Every limit is fixed per build. The table lists the figures that can be seen
 at the ports.
 
-=============================== ============ ============ ============
-Figure                          Large        Small        Layout
-=============================== ============ ============ ============
-Stream bytes per beat           32           8            4
-Suffix classes                  8            8            2
-Class lengths (bytes)           2 3 4 5 6 8  2 3 4 5 6 8  2 4
-                                12 16        12 16
-Filter segment bits             4,096        4,096        256
-Tracked flows                   4,096        1,024        16
-Buckets x slots                 4,096 x 16   4,096 x 16   64 x 4
-Extension rows                  1,024        1,024        16
-Largest packet (bytes)          9,216        9,216        1,024
-Packet tags (packets in flight) 512          128          16
-Record fills in flight          32           16           4
-Tracker entries                 128          32           8
-Reorder entries                 512          128          16
-Beats awaiting candidates       64           32           16
-Held-segment lines of 64 bytes  2,048        1,024        64
-Held-segment descriptors        256          64           8
-Record cache lines              1,024        256          16
-Hole entries                    64           16           4
-=============================== ============ ============ ============
+==================================== ============ ============ ============
+Figure                               Large        Small        Layout
+==================================== ============ ============ ============
+Stream bytes per beat                32           8            4
+Suffix classes                       8            8            2
+Class lengths (bytes)                2 3 4 5 6 8  2 3 4 5 6 8  2 4
+                                     12 16        12 16
+Filter segment bits                  4,096        4,096        256
+Tracked flows                        4,096        1,024        16
+Buckets x slots                      4,096 x 16   4,096 x 16   64 x 4
+Extension rows                       1,024        1,024        16
+Largest packet (bytes)               9,216        9,216        1,024
+Packet tags (packets in flight)      512          128          16
+DRAM channels                        2            1            2
+Record fills in flight per channel   64           16           4
+Wait-list entries per channel        32           8            4
+Tracker entries                      128          32           8
+Reorder entries                      512          128          16
+Beats awaiting candidates            64           32           16
+Held-segment lines of 64 bytes       2,048        1,024        64
+Held-segment descriptors             256          64           8
+Record cache lines                   1,024        256          16
+Hole entries                         64           16           4
+==================================== ============ ============ ============
 
 The wrapper modules ``dmsn_top_large``, ``dmsn_top_small`` and
 ``dmsn_top_layout`` carry the build in their name and are compiled with the
@@ -52,7 +55,9 @@ file lists ``rtl/dmsn_large.f``, ``rtl/dmsn_small.f`` and ``rtl/dmsn_layout.f``.
 Ports
 =====
 
-The table lists the ports of every build. ``B`` is the stream width in bytes.
+The table lists the ports. ``B`` is the stream width in bytes. The
+``m_axi1_*`` ports of channel 1 are present in ``dmsn_top_large`` and
+``dmsn_top_layout`` and absent in ``dmsn_top_small``, which has one channel.
 
 ======================= ====== ========= ==========================================
 Port                    Dir    Width     Meaning
@@ -71,7 +76,7 @@ m_axis_tlast            out    1         Last beat of the report
 m_axis_tuser            out    67        Output sideband (section 5.1)
 m_axis_tvalid           out    1
 m_axis_tready           in     1
-m_axi_arid              out    6
+m_axi_arid              out    7         Channel 0 read ID
 m_axi_araddr            out    64
 m_axi_arlen             out    8
 m_axi_arsize            out    3         Always 5 (32 bytes)
@@ -80,22 +85,40 @@ m_axi_arcache           out    4         Always 0b0011
 m_axi_arprot            out    3         Always 0
 m_axi_arvalid           out    1
 m_axi_arready           in     1
-m_axi_rid               in     6
+m_axi_rid               in     7
 m_axi_rdata             in     256
 m_axi_rresp             in     2
 m_axi_rlast             in     1
 m_axi_rvalid            in     1
 m_axi_rready            out    1
+m_axi1_arid             out    6         Channel 1 read ID
+m_axi1_araddr           out    64
+m_axi1_arlen            out    8
+m_axi1_arsize           out    3         Always 5 (32 bytes)
+m_axi1_arburst          out    2         Always INCR
+m_axi1_arcache          out    4         Always 0b0011
+m_axi1_arprot           out    3         Always 0
+m_axi1_arvalid          out    1
+m_axi1_arready          in     1
+m_axi1_rid              in     6
+m_axi1_rdata            in     256
+m_axi1_rresp            in     2
+m_axi1_rlast            in     1
+m_axi1_rvalid           in     1
+m_axi1_rready           out    1
 s_axil_aw*, w*, b*      in/out 12, 32     AXI4-Lite write channels (address, data)
 s_axil_ar*, r*          in/out 12, 32     AXI4-Lite read channels (address, data)
 irq                     out    1         Level interrupt
 ======================= ====== ========= ==========================================
 
-The AXI4 master issues reads only. A record fill reads one whole record under
-an ID below the build's record fills in flight, and an ID is used again only
-after the last beat of its read has returned, so no more fills than that are
-outstanding at once. Descriptor ring reads use ID 63. Responses may return in
-any order across IDs, and ``m_axi_rready`` is held high outside reset.
+Every AXI4 master issues reads only and serves its own DRAM channel
+(section 8.3). A record fill reads one whole record on its channel under an ID
+below the build's record fills in flight per channel, and an ID is used again
+on that channel only after the last beat of its read has returned, so no more
+fills than that are outstanding on a channel at once. Descriptor ring reads
+use ID 127 on channel 0, and channel 1 carries fills only. Responses may
+return in any order across IDs, and ``m_axi_rready`` and ``m_axi1_rready`` are
+held high outside reset, so a channel's read data never waits on the block.
 
 Input Stream
 ============
@@ -569,9 +592,14 @@ Signature Table
 Records
 -------
 
-The signature table is an array of 128-byte records at TABLE_BASE, addressed
-by a 16-bit record index, so record ``r`` lies at ``TABLE_BASE + 128 r``. The
-table gives the record layout.
+The signature table is an array of 128-byte records addressed by a 16-bit
+record index ``r``. In the one-channel build record ``r`` lies at
+``TABLE_BASE + 128 r``. In the two-channel builds the records are interleaved
+by bit 0 of the index. Record ``r`` lies in channel ``c = r[0]`` at
+``TABLE_BASE_c + 128 (r >> 1)``, where ``TABLE_BASE_0`` is TABLE_BASE and
+``TABLE_BASE_1`` is TABLE_BASE1, so each channel holds every other record in
+a table of its own. For example, records 6 and 7 lie at ``TABLE_BASE + 384``
+and ``TABLE_BASE1 + 384``. The table gives the record layout.
 
 ======= ====================================================================
 Bytes   Field
@@ -630,11 +658,37 @@ Row ``b`` below the bucket count is bucket ``b``'s home row. Extension row
 whose slot is valid and whose fingerprint agrees (the folded one for a
 case-insensitive slot, the exact one otherwise).
 
+DRAM channels
+-------------
+
+Each channel has its own AXI4 master and its own record fills in flight, and
+its reads never wait for the other channel. A record fill uses the channel of
+its record (section 8.1), and descriptor ring reads use channel 0 only. A
+lookup that misses while every fill of its channel is in use waits on that
+channel's wait list, in order, and is looked up again when the channel frees
+a fill. Lookups that meet the other channel's records go on meanwhile.
+
+The block orders nothing across channels. Before it posts a descriptor that
+uses records, the host must see its writes of those records complete in both
+channels.
+
+A fill whose read returns an error response on any beat completes every
+lookup waiting for it with the scan error (section 6.2). The other channel's
+fills are unaffected. Each channel counts its own reads, beats and error
+responses (section 11.2), and both raise the one DRAM_ERROR cause.
+
+A channel that holds its ``arready`` low, or stops returning read data,
+delays only the candidates that need its records. The other channel keeps
+serving its candidates until the reorder buffer or the tracker is full
+behind the oldest candidate that waits for the stalled channel, and the
+input then waits as for any full buffer. When the stalled channel moves again
+every candidate completes, and no match is lost or reported twice.
+
 Command Ring
 ============
 
 The host writes records and the descriptor ring in DRAM, then advances
-RING_PRODUCER. The engine reads descriptors in order from
+RING_PRODUCER. The engine reads descriptors in order on channel 0 from
 ``RING_BASE + 64 (index mod 2^RING_SIZE)``, executes each, and advances
 RING_CONSUMER when a descriptor completes. The ring is empty when consumer and
 producer are equal (both 16-bit, wrapping). The engine runs only while
@@ -880,15 +934,25 @@ Offset  Name               Access Reset        Fields
                                                2 CACHE_TAG, 3 CACHE_DATA),
                                                30 OVERFLOW, 31 VALID (write 1
                                                clears the register)
-0x100   counters           RO     0            Counter n at 0x100 + 8n (low word)
-                                               and 0x104 + 8n (high word)
+0x070   TABLE_BASE1_LO     RW     0            Channel 1 record table address,
+                                               low word
+0x074   TABLE_BASE1_HI     RW     0
+0x078   CACHE_RETIRED      RO     0            15:0 set and way of the latest
+                                               retired way, 31:16 ways retired
+                                               since reset
+0x100   counters           RO     0            Counter n below 32 at 0x100 + 8n
+                                               (low word) and 0x104 + 8n (high
+                                               word)
 0x200   KEY_A              WO     0            Bank A, distance d at 0x200 + 8d
                                                (low word) and 0x204 + 8d (high)
 0x280   KEY_B              WO     0            Bank B, distance d at 0x280 + 8d
                                                (low word) and 0x284 + 8d (high)
+0x300   counters           RO     0            Counter n from 32 at
+                                               0x300 + 8(n - 32) (low word) and
+                                               0x304 + 8(n - 32) (high word)
 ======= ================== ====== ============ ========================================
 
-VERSION reads 0x0104 in release 1.4. A write to CTRL takes effect in the
+VERSION reads 0x0105 in release 1.5. A write to CTRL takes effect in the
 cycle after it is accepted, and clearing REASSEMBLY flushes every hole
 entry. Lines in use count the lines of held segments and those charged to
 a segment being received. STATUS shows the engine waiting while a
@@ -897,12 +961,22 @@ descriptor executes, a REBUILD waiting for the spare's clear included. FILTER_MA
 low word first: reading CUR_GEN_LO or OLDEST_GEN_LO holds the high word for
 the next read of the pair's high word.
 
+Each record fill reads both words of its channel's table base when the
+channel's AXI master takes the fill's request, ahead of its address transfer.
+A write of TABLE_BASE or TABLE_BASE1 therefore applies to the fills taken
+after it, and a fill taken before it reads the old address. The host must
+change the bases only while the block is idle or before STATUS.INIT_DONE is
+set. In the one-channel build TABLE_BASE1_LO and TABLE_BASE1_HI read 0 and
+ignore writes. CACHE_RETIRED gives the line as ``{set, way}``, the way in bits
+1:0 and the set above it (section 14.9).
+
 Counters
 --------
 
 Every counter is 64 bits and counts from reset. Reads return the values
 copied by the last SNAPSHOT write, so all counters read together are
-consistent. The table lists them.
+consistent. Counters 32 to 34 stay 0 in the one-channel build. The table
+lists them.
 
 ==== ====================== ===================================================
 n    Counter                Counts
@@ -916,8 +990,8 @@ n    Counter                Counts
 6    RECORDS_FETCHED        Record lookups
 7    CACHE_HITS             Record lookups that hit the cache
 8    CACHE_MISSES           Record lookups that missed
-9    DRAM_READS             AXI read requests
-10   DRAM_ERRORS            AXI read responses with an error
+9    DRAM_READS             Channel 0 read requests, ring reads included
+10   DRAM_ERRORS            Channel 0 read beats with an error response
 11   MATCHES                Matches listed in reports
 12   REPORT_OVERFLOWS       Reports with the overflow flag
 13   SEQUENCE_GAPS          Packets with the gap flag
@@ -947,6 +1021,11 @@ n    Counter                Counts
                             failing parity
 29   FILTER_SCRUBS          Filter scrub passes completed
 30   CACHE_SCRUBS           Cache scrub passes completed
+31   DRAM_BEATS             Channel 0 read beats
+32   DRAM1_READS            Channel 1 read requests
+33   DRAM1_BEATS            Channel 1 read beats
+34   DRAM1_ERRORS           Channel 1 read beats with an error response
+35   CACHE_RETIRED          Cache ways retired
 ==== ====================== ===================================================
 
 Interrupts
@@ -962,7 +1041,8 @@ Bit  Cause                 Set when
 1    DESCRIPTOR_FAILED     A descriptor fails
 2    DRAIN_REACHED         OLDEST_GEN >= DRAIN_GEN (set again while true)
 3    PROTOCOL_FAULT        An input beat has a fault
-4    DRAM_ERROR            An AXI read response carries an error
+4    DRAM_ERROR            A read response of either channel carries an
+                           error
 5    PARITY_CORRECTED      A parity error is corrected by a repair or an
                            invalidation
 6    PARITY_HARD           A parity error cannot be corrected
@@ -978,7 +1058,8 @@ value. Both key banks return to the zero
 key, every filter to family A with no bits, and every extension row to not in
 use. While ``rst_n`` is low no port
 accepts a transfer: ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready`` and ``m_axi_arvalid`` are low and ``m_axis_tvalid`` is low.
+``s_axil_arready``, ``m_axi_arvalid`` and ``m_axi1_arvalid`` are low and
+``m_axis_tvalid`` is low.
 The DRAM slave must be reset with the block, as AXI requires.
 
 Inside the block the reset ends three rising clock edges after ``rst_n``
@@ -1005,8 +1086,9 @@ flight                              per packet when its first beat is accepted. 
                                     SCAN_ENABLE stops new packets and lets one in progress
                                     finish. CHAIN_LIMIT applies to candidates that start
                                     their walk after the write, and the order with
-                                    candidates in flight is free. TABLE_BASE must not be
-                                    changed while records are read.
+                                    candidates in flight is free. A write of TABLE_BASE
+                                    or TABLE_BASE1 applies to the fills taken after it
+                                    (section 11.1).
 Descriptor and packets in flight    A commit applies to packets whose first beat is
                                     accepted after CUR_GEN changes. Filter bits and links
                                     of an ADD are in place before its commit.
@@ -1017,9 +1099,44 @@ one record line                     by the old line or by a fill already in flig
                                     installed.
 Two misses on one record line       A lookup that misses while a fill of the line is in
                                     flight waits for that fill and reads nothing itself,
-                                    unless the line was invalidated after the fill began.
+                                    unless the line was invalidated after the fill began
+                                    or the fill has received an error response, in which
+                                    case the lookup starts a fill of its own.
                                     At most one read of a line is outstanding at a time,
                                     apart from fills made stale by an invalidation.
+Two lookups of one uncached line    The second lookup, on the other lane or in the next
+together or back to back            cycle, waits for the first one's fill. The line is read
+                                    once and installed in one way.
+Lookup and the start of its fill's  A lookup that merges onto a fill in the cycle in which
+install                             the fill's install starts is served by that fill, with
+                                    its other waiters, and reads nothing itself.
+Invalidation and the start of a     The fill is not installed, and the lookups waiting for
+fill's install                      it are served with its data. A lookup accepted after
+                                    the invalidation is served by a fill issued after it.
+Miss on a channel whose fills are   The lookup waits at the tail of the channel's wait
+all in use                          list, and a new miss on a channel whose wait list is
+                                    not empty waits behind it. When the channel frees a
+                                    fill, the head of its wait list is looked up again and
+                                    then hits, waits for a fill of its line or starts one.
+                                    New lookups are taken only while each channel's wait
+                                    list has room for every lane in S1 of that channel and
+                                    for every new lane, whatever its channel, so lookups of
+                                    the other channel and hits go on meanwhile. A lookup
+                                    retried after a failing hit never waits on the list.
+                                    It enters when its channel has a free fill, and a queued
+                                    retry holds back re-entries and new lookups.
+Fills of both channels completing   Fills are installed one at a time in the order of
+                                    their last beats, channel 0 first when both channels
+                                    return a last beat in one cycle.
+Ring read and a fill on channel 0   They take channel 0's read requests in turn, so each
+                                    waits at most one grant of the other.
+Record writes in two channels and   The block orders nothing across channels. The host
+the descriptor that uses them       posts the descriptor only after it has seen its record
+                                    writes complete in both channels.
+A stalled channel and the other     The other channel serves its candidates until the
+channel                             reorder buffer or the tracker is full behind the oldest
+                                    candidate that waits for the stalled channel (section
+                                    8.3).
 Flow-context read and its pending   The later packet always sees the context written by the
 write                               earlier one, however close they are.
 Bucket update and lookup            A row is written whole, and a lookup sees it entirely
@@ -1136,9 +1253,9 @@ Cache data          One parity bit per 64-bit word of the     By every lookup th
                     96 kept bytes, 12 bits a line             the scrub
 =================== ========================================= =====================================
 
-The bucket table, the payload history, the reorder buffer, the flow
-contexts, the reassembly buffer, the cache landing buffers, the fill table
-and the FIFOs carry no parity. Two flipped bits in one word are not
+The bucket table, the payload history, the reorder buffer, the flow contexts,
+the reassembly buffer, the cache landing buffers, the fill tables, the wait
+lists and the FIFOs carry no parity. Two flipped bits in one word are not
 detected.
 
 Word formats
@@ -1278,7 +1395,8 @@ against the fill, so a match is still reported, one DRAM latency later. When
 the retried lookup hits and fails again, the line is invalidated again and
 the lookup goes to the comparator with an error. Its candidate then ends
 with the scan-error flag (report header bit 10), counts in SCAN_ERRORS and
-raises SCAN_ERROR, the record contributes no match, and nothing waits.
+raises SCAN_ERROR, the record contributes no match, and nothing waits. A way
+whose data fails again after a refill is retired (section 14.9).
 
 The cache scrub keeps a pointer over every line (set and way). Lines whose
 valid bit is clear are skipped, one a cycle. In a cycle in which the cache's
@@ -1314,6 +1432,8 @@ Scrub finds a tag entry failed       CACHE_TAG_PARITY  PARITY_CORRECTED CACHE_TA
 Hit finds a data word failed         CACHE_DATA_PARITY PARITY_CORRECTED CACHE_DATA ON_USE   set, way, lowest word
 Scrub finds a data word failed       CACHE_DATA_PARITY PARITY_CORRECTED CACHE_DATA BY_SCRUB set, way, lowest word
 Retried lookup fails again           CACHE_DATA_PARITY PARITY_HARD      CACHE_DATA HARD     set, way, lowest word
+Data check fails on a suspect way    CACHE_DATA_PARITY PARITY_HARD      CACHE_DATA HARD     set, way, lowest word
+                                     and CACHE_RETIRED
 ==================================== ================= ================ ========== ======== ======================
 
 PROBE_PARITY steps once per cycle, as given above. FILTER_REPAIRS steps
@@ -1348,7 +1468,34 @@ CACHE_DATA       5:4            Way
                                 the small build and 2 in the layout build
 ================ ============== ===============================================
 
-Location bits above the fields read 0.
+Location bits above the fields read 0. Record ``r`` lies in cache set
+``r[S-1:0]`` in the one-channel build and ``r[S:1]`` in the two-channel
+builds, whose set index skips the channel bit.
+
+Retired cache ways
+------------------
+
+Each cache way has a suspect bit, a refilled bit and a retired bit, and reset
+clears all three. A data check is the check of the data words of a hit or of
+a scrub read. A failing check on a way that is not suspect makes the way
+suspect and is otherwise handled as given in section 14.7. An install into a
+suspect way sets its refilled bit, and a passing check clears both bits. A
+failing check on a suspect way that has been refilled since it became
+suspect retires it, and a failing check on a suspect way not yet refilled
+(a second hit on the same line before its invalidation) is handled as the
+first. A retired way's tag entry is cleared, and until reset it never hits
+and is never chosen for an install.
+The lookup whose hit failed is retried, or ends with the scan error when it
+was itself a retry, as for any failing hit. The retirement is counted, raises
+PARITY_HARD and is logged as given in section 14.8, and CACHE_RETIRED shows
+the ways retired since reset and the set and way of the latest.
+
+A way with a stuck data bit is therefore retired when it fails again after a
+refill with no passing check between, and its set goes on with its other
+ways. A single upset fails once, is invalidated and refilled, and then
+passes. A set whose four ways are
+all retired installs nothing, and every lookup of it misses and is served
+from a fill, one DRAM latency later.
 
 Timing
 ======
@@ -1363,9 +1510,9 @@ Figure                              Value
 Latency, every record read hits     48 cycles at most
 the cache
 Latency, otherwise                  48 cycles plus two DRAM latencies at most,
-                                    while record misses stay within the
-                                    build's record fills in flight per DRAM
-                                    latency
+                                    while each channel's record misses stay
+                                    within its record fills in flight per
+                                    DRAM latency
 Input acceptance at line rate       98% of beats or more (workload in the
                                     architecture document)
 Candidates retired                  At least one per cycle when records hit the
@@ -1379,7 +1526,14 @@ cache data parity error             when the packet's other record reads hit
 =================================== ============================================
 
 For a released segment the latency runs from the cycle its last beat enters
-the scanner.
+the scanner. When the two channels have different latencies (for example 100
+and 400 cycles), a DRAM latency in these figures is that of the slower
+channel.
+
+A candidate whose record misses holds its tracker entry for the DRAM latency
+and the four beats of the record, plus about 40 cycles in the block. At 0.4
+record fills a cycle over both channels of the large build and 250 cycles of
+DRAM latency, about 122 of its 128 tracker entries are then busy.
 
 Rate match
 ----------
@@ -1406,12 +1560,12 @@ Spacing after a last beat           1        2        4
 Spacing while reassembly is active  2        2        4
 =================================== ======== ======== ========
 
-While a record fill is in flight the allowance is ``A + 4M``, limited in the
-layout build by its 16 packet tags. A packet accepted then is behind the
-packet that waits for the fill, because reports leave in order, so its
-latency is governed by the figure with DRAM reads, which leaves room for
-these beats. Reports are built late behind a fill, so without the larger
-allowance every charge would be repaid in full before its settlement
+While a record fill of either channel is in flight the allowance is
+``A + 4M``, limited in the layout build by its 16 packet tags. A packet accepted
+then is behind the packet that waits for the fill, because reports leave in
+order, so its latency is governed by the figure with DRAM reads, which leaves
+room for these beats. Reports are built late behind a fill, so without the
+larger allowance every charge would be repaid in full before its settlement
 arrives.
 
 ``s_axis_tready`` is low while the unpaid charges exceed the output
