@@ -257,3 +257,44 @@ DR-38  The filter scrub pass bound counted two      minor    The specification d
        beat is certain, one cycle in the large               a pass takes at most 37,376 cycles (147,968)
        build
 ====== ============================================ ======== ============================================== ============================
+
+DRAM Channels
+=============
+
+Release 1.5 reads records over two interleaved DRAM channels. Rows DR-40 to
+DR-43 are the findings on the channels and their miss path, and their fixes
+are in the design and the specification (Damson-DPI Interface Specification,
+section DRAM channels, and Damson-DPI Microarchitecture, section DRAM
+Channels). The table lists every finding.
+
+====== ============================================ ======== ============================================== ============================
+ID     Failing case                                 Severity Fix                                            Covered by
+====== ============================================ ======== ============================================== ============================
+DR-40  At 0.2 fills a cycle a channel about 53 of   serious  A miss on a full channel waits on that         top_channel_figures_large
+       56 fill entries are busy, and bit 0 splits            channel's wait list and re-enters when the     (fill rates),
+       the misses at random, so one channel's table          channel frees an entry. The lookup stage never top_channels_large (full
+       is often full. A lane that missed on it held          waits for a fill entry, and the lookups        fill table, stalled channel)
+       the lookup stage, and hits and the other              waiting on one channel are capped
+       channel's misses waited behind it, so the
+       fill rate stayed below 0.4 a cycle. With
+       channel 1's AR held low, the 57th miss
+       stopped every lookup
+DR-41  A miss compare in a cycle of its own let     serious  The lookup compares with its own channel's     the cache model's
+       fill F install, wake its waiters and free             fills in the existing tag stage. A fill stays  counterexamples (Damson-DPI
+       its entry in cycle t while candidate C,               mergeable until its install starts and valid,  Formal Verification),
+       which had matched F a cycle earlier, linked           so that it can be marked stale, until its last top_channels_large
+       at t + 1. C never woke, or was compared               waiter has replayed. A merge or an             (back-to-back cold lookups
+       against a reused entry. Two back-to-back              invalidation meeting the install start is      on each channel, lookup at
+       lookups of one cold line both allocated and           forwarded                                      install)
+       installed the line in two ways, and an
+       invalidation cleared only one
+DR-42  The fill table was sized from the time       minor    64 fills a channel, one more ID bit on channel top_channel_figures_large
+       between a lookup and its result, not from a           0 for ring reads, and a landing slot per fill  (fill-rate figures and their
+       fill's whole life, which includes the wait            (8 KB of records a channel). The slot keeps    breakdown)
+       for its R beats behind other reads                    the 96 used bytes of a record, three beats of
+                                                             256 bits, so a channel stores 6 KB
+DR-43  With every record in one channel, a set      minor    In the two-channel builds the set index skips  top_channel_figures_large
+       index of record bits 7 to 0 leaves half the           the channel bit, which stays in the tag        (fill rate with every record
+       sets unused                                                                                          in one channel), cache_layout (set
+                                                                                                            occupancy one channel)
+====== ============================================ ======== ============================================== ============================

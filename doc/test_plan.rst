@@ -242,8 +242,9 @@ and 15).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Every tracker entry in use, at most the     tracker (entries_exhausted), top_corners     ``tracker_full``
-build's record fills in flight, each ID     (tracker_full)
-reused only after its last beat
+build's record fills in flight on each      (tracker_full)
+channel, each ID reused only after its last
+beat
 Tracker holds the collector back            collector, top_errors, top_random,           ``tracker_backpressure``
                                             top_corners (tracker_full)
 Every reorder slot in use, and the input    collector (slots_held_back), top_random,     ``reorder_full``
@@ -252,7 +253,7 @@ beats awaiting candidates
 Bare end mark of a packet without hits      collector (empty_beats)                      ``end_mark``
 Miss merged into an outstanding fill, one   cache (merged_misses), top_corners           ``miss_merged``
 read of a line outstanding at a time        (miss_merged_into_fill)
-Every fill entry in use                     cache (fill_table_full)                      ``fill_table_full``
+Every fill entry of a channel in use        cache (fill_table_full)                      ``fill_table_full``
 Invalidate of a line a tracker entry waits  cache (invalidate_racing_fill), top_command  ``invalidate_waited_line``
 on                                          (delete_in_flight), top_corners
                                             (delete_during_fill)
@@ -498,7 +499,7 @@ The table covers the register file (specification section 11).
 Feature                                     Tests                                        Cover points
 =========================================== ============================================ ===========================================
 Reset values, access types and strobes      regs (reset_values, read_write_and_strobes)  --
-VERSION reads 0x0104 and ignores whole-word top_registers (version_register)             --
+VERSION reads 0x0105 and ignores whole-word top_registers (version_register)             --
 and single-byte writes, which are answered
 OKAY
 Unmapped address answered with SLVERR       regs (unmapped_slverr)                       ``read_slverr``, ``write_slverr``
@@ -647,9 +648,18 @@ Retried lookup failing again goes to the    cache_parity (data_parity_twice, the
 comparator with an error, so its candidate  second failure made by a backdoor tag write)
 ends with the scan-error flag and
 PARITY_HARD is raised
-A stuck data bit fails every hit of its     top_parity_cache (stuck_data_bit)            --
-line, and each is answered from a new fill
-with a correct report and no scan error
+A stuck data bit makes its way suspect at   top_parity_cache (stuck_data_bit)            ``way_retired``
+the first failing hit and retires it at the
+next failure after a refill, counted in
+CACHE_RETIRED, logged HARD with array
+CACHE_DATA and raising PARITY_HARD, with
+CACHE_RETIRED giving the set and way. Each
+failing hit is answered from a new fill
+with a correct report and no scan error,
+and later lookups use the set's other ways
+A set with all four ways retired installs   cache_parity                                 ``way_retired``
+nothing, and its lookups are served from
+their fills
 Cache scrub finding a failing tag entry,    cache_parity (scrub_tag_failure,             ``scrub_tag_failure``,
 valid or not, and a failing data word in    scrub_data_failure), top_parity_cache        ``scrub_data_failure``
 either copy, counted once for the line      (scrub_finds_idle_line)
@@ -757,6 +767,71 @@ top_parity_figures_large, and each case fails when its figure misses its
 target. bad_word_candidates compares CANDIDATES, with one filter word failing
 in every read copy, against the model, which takes that word as all ones.
 
+DRAM Channels
+-------------
+
+The table covers the two DRAM channels, the interleave, the wait lists and
+the meetings that the channels add (specification sections 2, 8.3, 11, 13
+and 15).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Record r read on channel r[0] at            axi_read, top_channels_large                 --
+TABLE_BASE_c + 128 (r >> 1), and at
+TABLE_BASE + 128 r in the one-channel build
+Ring reads on channel 0 only under ID 127,  axi_read, top_channels_large                 --
+fills of channel 1 under IDs below 64
+Ring read and fill on channel 0 granted in  axi_read (arbitration_and_routing)           ``ring_passed_over``, ``fill_passed_over``
+turn, each waiting at most one grant of the
+other
+Both words of a base captured when the fill axi_read, regs_channels                      ``base_write_in_flight``
+is taken, a base write applying to the      (second_channel_base)
+fills taken after it
+TABLE_BASE1 read-write with strobes in the  regs (second_channel_base_one_channel,       --
+two-channel builds, read as 0 with writes   cache_retired_register, high_counter_bank),
+ignored in the one-channel build,           regs_channels (second_channel_base,
+CACHE_RETIRED read-only, counters 31 to 35  second_channel_counters), top_registers
+at 0x1F8 and 0x300, VERSION 0x0105          (channel_registers)
+Miss on a full channel parked on its wait   cache, top_channels_large (full fill table)  ``park_on_full_table``, ``two_parked_in_one_cycle``, ``park_list_full``
+list, both lanes parking in one cycle,
+while hits and the other channel's misses
+go on (DR-40)
+Parked lookup re-entering when its channel  cache, top_channels_large (full fill table)  ``reentry_hits``, ``reentry_merges``,
+frees an entry, then hitting, merging or                                                 ``reentry_allocates``
+allocating the freed entry
+Lookup merging onto a fill in the cycle its cache, top_channels_large (lookup at         ``merge_at_install_start``
+install starts, served in the extended walk install)
+(DR-41)
+Invalidation in the cycle a fill's install  cache                                        ``invalidation_at_install_start``
+starts: the fill not installed, its waiters
+served with its data
+Two lookups of one cold line back to back,  cache, top_channels_large (back-to-back cold ``miss_merged``
+and on both lanes, on each channel: one     lookups)
+read and one way (DR-41)
+Fills of both channels completing in one    cache, top_channels_large                    ``both_channels_complete``
+cycle, channel 0 installed first
+Error response on one channel: its fill's   cache (error_fill), top_channels_large       ``fill_read_error``, ``cause_dram_error``
+waiters end with the scan error, the other
+channel's fills unaffected, each channel's
+error counter and the one DRAM_ERROR cause
+Stalled channel, AR held low and R          top_channels_large (stalled channel)         ``tracker_full``, ``reorder_full``
+withheld: the other channel serves its
+candidates until the reorder buffer or the
+tracker is full, and every candidate
+completes once when the channel moves again
+(DR-40)
+Set index skipping the channel bit, so the  cache_layout (set_occupancy_one_channel),                       --
+records of one channel reach every set      top_channel_figures_large (fill rate with
+(DR-43)                                     every record in one channel)
+Fill rates with their breakdown of fills in top_channel_figures_large (fill rates)       --
+flight, parked lookups and busy tracker
+entries (DR-40, DR-42)
+Latency with misses within 48 cycles plus   top_figures (latency_miss),                  --
+two DRAM latencies in both builds, also     top_figures_large (latency_miss),
+with channels at 100 and 400 cycles         top_channel_figures_large
+=========================================== ============================================ ===========================================
+
 Timing Figures
 --------------
 
@@ -831,6 +906,20 @@ Checker                     Cover point                                   Hit wh
                                                                           free
 \                           ``repairs_queued``                            Three or more parity repairs wait in the queue
 \                           ``scrub_pass_done``                           A cache scrub pass completes
+\                           ``parked_channel_0``                          A lookup parks on channel 0's wait list
+\                           ``parked_channel_1``                          A lookup parks on channel 1's wait list
+\                           ``reentry_hit``                               A lookup re-entering from a wait list hits
+\                           ``reentry_merge``                             A lookup re-entering from a wait list merges onto a
+                                                                          fill
+\                           ``reentry_allocates``                         A lookup re-entering from a wait list allocates a fill
+                                                                          entry
+\                           ``merge_at_install_start``                    A lookup merges onto a fill in the cycle its install
+                                                                          starts
+\                           ``invalidation_at_install_start``             An invalidation marks a fill stale in the cycle its
+                                                                          install starts
+\                           ``both_channels_complete``                    Fills of both channels return their last beat in one
+                                                                          cycle
+\                           ``way_retired``                               A failing data check retires a suspect way
 ``dmsn_compare_checker``    ``match_in_carried_bytes``                    A match starts in the carried bytes
 \                           ``match_from_earlier_beat``                   A match starts in an earlier beat of the packet
 \                           ``nocase_match``                              A case-insensitive record matches
@@ -844,6 +933,10 @@ Checker                     Cover point                                   Hit wh
 \                           ``output_backpressure``                       ``m_axis_tvalid`` is high with ``m_axis_tready`` low
 ``dmsn_axi_read_checker``   ``fill_read_error``                           A record fill beat returns an error response
 \                           ``ring_read_error``                           A ring read beat returns an error response
+\                           ``fill_passed_over``                          A waiting fill is passed over for a ring read
+\                           ``ring_passed_over``                          A waiting ring read is passed over for a fill
+\                           ``base_write_in_flight``                      A table base write lands while a fill request waits
+                                                                          between its two address stages
 ``dmsn_command_cover``      ``done_nop``                                  A NOP completes
 \                           ``done_add_home_row``                         An ADD without the new row flag completes
 \                           ``done_add_new_row``                          An ADD with a new extension row completes
