@@ -104,7 +104,7 @@ mutants:
 	  --equivalent $(MUTANT_EQUIVALENT)
 
 # ----------------------------------------------------------------------------
-# Formal: tracker, release and reassembly properties on the layout build (doc/formal.rst)
+# Formal: tracker, release, reassembly, filter scrub and cache fill properties on the layout build (doc/formal.rst)
 # ----------------------------------------------------------------------------
 .PHONY: formal
 formal:
