@@ -61,13 +61,16 @@ module dmsn_cache_health
   // A failing data check makes its way suspect. A failure of data installed
   // into a suspect way retires the way, while further failures of the line
   // that first failed do not, so that a single upset never retires a way.
+  // A hit read before the retirement cleared the tag can fail once more, and
+  // it retires nothing again.
   assign lane_failed = lane_checked & lane_bad;
   assign same_line = (checked_set[0] == checked_set[1]) && (checked_way[0] == checked_way[1]);
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       lane_retire[lane] = lane_failed[lane] && suspect_q[checked_set[lane]][checked_way[lane]]
-                       && refilled_q[checked_set[lane]][checked_way[lane]];
+                       && refilled_q[checked_set[lane]][checked_way[lane]]
+                       && !retired_q[checked_set[lane]][checked_way[lane]];
     end
     if (lane_retire[0] && same_line) begin
       lane_retire[1] = 1'b0;
@@ -75,7 +78,8 @@ module dmsn_cache_health
   end
 
   assign scrub_retire = scrub_data_bad && suspect_q[scrub_check_set][scrub_check_way]
-                     && refilled_q[scrub_check_set][scrub_check_way];
+                     && refilled_q[scrub_check_set][scrub_check_way]
+                     && !retired_q[scrub_check_set][scrub_check_way];
 
   // ==========================================================================
   // Way state
