@@ -152,6 +152,22 @@ lines apart, and the port added for fills in flight moved both, so the runner
 can no longer tell which copy the row names. Both rows left the table, which
 now holds 59 rows: 49 killed, 8 proved equivalent and 2 waived.
 
+Rows 79 to 89 were drawn on the lines of the two DRAM channels and the
+retired cache ways, with ``python3 scripts/mutants.py draw --since 4a78332
+cache:8:cache_layout axi_read:2:axi_read_large regs:2:regs_channels`` on the
+committed release 1.5 sources. The whole table was then run with
+``python3 scripts/mutants.py run --jobs 2``. Rows 28, 30 and 72 of the record
+cache reported their lines gone, because the fill table moved to
+``dmsn_cache_fills.sv`` and the lookup stage's room check was rewritten. Row
+75's line (``parity_overflow_q <= 1'b0;``) moved 54 lines down in
+``dmsn_regs.sv``, past the runner's window, where it stands twice six lines
+apart, so the runner can no longer tell which copy the row names. The four
+rows left the table. Of the new rows, 79, 80, 82, 84, 85, 87 and 88 were
+killed. Row 86 survived, because the cache test of its row had no case in
+which the scrub clears a failing tag entry, and the case
+``scrub_tag_stays_cleared`` was added, which kills it. Rows 81, 83 and 89
+survived and were proved equivalent (below). The table now holds 78 rows.
+
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
 2 waived.
@@ -199,8 +215,6 @@ Id   Test       Line                                      Outcome
 25   command    ``control/dmsn_command_fetch.sv:79``      Killed
 26   command    ``control/dmsn_command_fetch.sv:200``     Killed
 27   regs       ``control/dmsn_regs.sv:419``              Killed
-28   cache      ``back/dmsn_cache.sv:562``                Killed
-30   cache      ``back/dmsn_cache.sv:529``                Killed
 31   axi_read   ``control/dmsn_axi_read.sv:132``          Killed
 32   collector  ``front/dmsn_collector.sv:114``           Killed
 33   hash       ``front/dmsn_hash.sv:120``                Killed
@@ -242,13 +256,25 @@ Id   Test       Line                                      Outcome
 69   bloom      ``front/dmsn_bloom_scrub.sv:124``         Killed
 70   cache      ``back/dmsn_cache_report.sv:124``         Killed
 71   cache      ``back/dmsn_cache_scrub.sv:64``           Killed
-72   cache      ``back/dmsn_cache.sv:225``                Killed
 73   cache      ``back/dmsn_cache.sv:344``                Killed
 74   regs       ``control/dmsn_regs.sv:92``               Equivalent, proved
-75   regs       ``control/dmsn_regs.sv:398``              Killed
 76   command    ``control/dmsn_command_filter.sv:271``    Waived
 77   command    ``control/dmsn_command.sv:255``           Killed
 78   regs       ``control/dmsn_regs.sv:343``              Killed
+79   cache      ``back/dmsn_cache.sv:260``                Killed
+80   cache      ``back/dmsn_cache.sv:817``                Killed
+81   cache      ``back/dmsn_cache_fills.sv:138``          Equivalent, proved
+82   cache      ``back/dmsn_cache.sv:306``                Killed
+83   cache      ``back/dmsn_cache.sv:261``                Equivalent in the two-channel
+                                                          builds, proved
+84   cache      ``back/dmsn_cache.sv:818``                Killed
+85   cache      ``back/dmsn_cache.sv:266``                Killed
+86   cache      ``back/dmsn_cache.sv:850``                Killed
+                                                          (``scrub_tag_stays_cleared``)
+87   axi_read   ``control/dmsn_axi_read.sv:146``          Killed
+88   axi_read   ``control/dmsn_axi_read.sv:210``          Killed
+89   regs       ``control/dmsn_regs.sv:345``              Equivalent in the two-channel
+                                                          builds, proved
 ==== ========== ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
@@ -315,7 +341,20 @@ Id   Module                Configuration                Partitions Result Time
 55   ``dmsn_rate_match``   ``formal/mutants/m55.eqy``   --         PASS   under 1 min
 58   ``dmsn_rate_match``   ``formal/mutants/m58.eqy``   --         PASS   under 1 min
 74   ``dmsn_regs``         ``formal/mutants/m74.eqy``   7,384      PASS   42 min 50 s
+81   ``dmsn_cache``        ``formal/mutants/m81.eqy``   19,726     PASS   32 min
+83   ``dmsn_cache``        ``formal/mutants/m83.eqy``   19,726     PASS   18 min
+89   ``dmsn_regs``         ``formal/mutants/m89.eqy``   8,222      PASS   37 min
 ==== ===================== ============================ ========== ====== ==========
+
+Mutant 81 raises the bound of the allocation loop of a fill table from ``<``
+to ``<=``, the same form as mutants 6 and 15. Mutants 83 and 89 turn the
+condition ``CHANNELS > 1`` of the record cache's channel bit and of the
+register block's TABLE_BASE1 into ``CHANNELS >= 1``, which elaborates the same
+logic in every two-channel build. They differ from the original only in the
+small build, whose tests do not run them. Both are proved on the layout
+build, which has two channels as the large build of row 89's test does.
+Mutant 83 was proved with 8 eqy jobs and mutants 81 and 89 with 2 each, beside
+other runs on the same 8 cores.
 
 Mutants 55 and 58 turn a ``>`` into ``>=`` in front of a subtraction whose
 result is then zero in the equal case either way (the saturated unpaid total
