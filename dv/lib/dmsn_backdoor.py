@@ -151,8 +151,7 @@ class Backdoor:
         A line is taken as the record's when it is valid and its kept bytes
         equal the record's image in memory.
         """
-        image = self.env.table.dram.read(self.env.table.record_address(record),
-                                         RECORD_KEPT_BYTES)
+        image = self.env.table.read_record(record, RECORD_KEPT_BYTES)
         want = int.from_bytes(image, "little")
         mask = (1 << CACHE_DATA_BITS) - 1
         for set_index in range(self.build.cache_sets):

@@ -13,10 +13,11 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from scapy.layers.inet import IP, TCP
 from scapy.packet import Raw
 
-from dmsn_dram import DmsnDram
+from dmsn_dram import RING_ID, DmsnDram
 from dmsn_model import Beat, Model, check_report, parse_report
 from dmsn_reassembly import COUNTER_NAMES, RELEASE_DECISION_STAGE, Reassembly, Segment
-from dmsn_tables import BUILDS, FAMILY_A, FAMILY_B, DramImage, Table, add_descriptor
+from dmsn_tables import (BUILDS, FAMILY_A, FAMILY_B, TABLE_BASES, DramImage, Table,
+                         add_descriptor)
 from dmsn_tb import start_clock
 
 INIT_CYCLES = 6000
@@ -47,7 +48,11 @@ HOLD_WINDOW = 0x060
 HOLD_LIMIT = 0x064
 REASSEMBLY_STATUS = 0x068
 PARITY_LOG = 0x06C
+TABLE_BASE1_LO = 0x070
+TABLE_BASE1_HI = 0x074
+CACHE_RETIRED = 0x078
 COUNTER_BASE = 0x100
+COUNTER_HIGH_BASE = 0x300
 KEY_BASE = {FAMILY_A: 0x200, FAMILY_B: 0x280}
 
 CTRL_SCAN = 0x1
@@ -67,9 +72,11 @@ COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", 
             "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS", "OVERSIZE_PACKETS",
             "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS",
             *COUNTER_NAMES, "PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD",
-            "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS")
+            "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS",
+            "DRAM_BEATS", "DRAM1_READS", "DRAM1_BEATS", "DRAM1_ERRORS", "CACHE_RETIRED")
 
-TABLE_BASE = 0x1000_0000
+# Channel 1's base differs from channel 0's in both words
+TABLE_BASE, TABLE_BASE1 = TABLE_BASES
 RING_BASE = 0x2000_0000
 
 # PARITY_LOG fields
@@ -85,6 +92,13 @@ KIND_HARD = 2
 KIND_ON_SET = 3
 ARRAY_NAMES = ("FILTER", "SHADOW", "CACHE_TAG", "CACHE_DATA")
 KIND_NAMES = ("ON_USE", "BY_SCRUB", "HARD", "ON_SET")
+
+
+def counter_address(number):
+    """Low word of counter number. Counters from 32 on sit in a second block."""
+    if number < 32:
+        return COUNTER_BASE + 8 * number
+    return COUNTER_HIGH_BASE + 8 * (number - 32)
 
 
 def build_of(dut):
@@ -190,12 +204,13 @@ class Slot:
 
 class Env:
     def __init__(self, dut, seed=1, latency=(100, 400), input_pause=0.0, output_pause=0.3,
-                 build=None):
+                 build=None, channel_latency=None):
         self.dut = dut
         self.build = build or build_of(dut)
         self.random = random.Random(seed)
-        self.image = DramImage()
-        self.table = Table(self.build, self.image, TABLE_BASE)
+        self.images = [DramImage() for _ in range(self.build.channels)]
+        self.image = self.images[0]
+        self.table = Table(self.build, self.images, TABLE_BASES)
         self.model = Model(self.build, self.table)
         self.traffic = Traffic(self.build, seed + 1)
         self.input_pause = input_pause
@@ -205,6 +220,7 @@ class Env:
         self.check_reports = True
         self.errors = []
         self.cycle = 0
+        self.dram_snapshot = None
         self.ring_size = 8
         self.ring_producer = 0
 
@@ -235,7 +251,15 @@ class Env:
 
         self.zero_inputs()
         start_clock(dut.clk, dut.rst_n)
-        self.dram = DmsnDram(dut, self.image, dut.clk, dut.rst_n, latency, seed + 2)
+        # A latency is a range of cycles or a fixed count, and channel_latency
+        # gives one for each channel
+        latencies = channel_latency or [latency] * self.build.channels
+        self.drams = [DmsnDram(dut, image, dut.clk, dut.rst_n, latencies[channel],
+                               seed + 2 + 97 * channel, prefix=("m_axi", "m_axi1")[channel],
+                               channel=channel, fills=self.build.fills, ring=channel == 0,
+                               record_of=self.record_of)
+                      for channel, image in enumerate(self.images)]
+        self.dram = self.drams[0]
         # The register master has no reset input, so that a test can drive the
         # port by hand around a reset without the master clearing it.
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
@@ -255,9 +279,16 @@ class Env:
         # Every valid into the block starts low, because the simulator starts
         # from random values and a channel model only lowers valid after a
         # handshake or once it runs.
-        for name in ("m_axi_arready", "m_axi_rvalid", "s_axil_awvalid", "s_axil_wvalid",
-                     "s_axil_bready", "s_axil_arvalid", "s_axil_rready"):
+        names = ["m_axi_arready", "m_axi_rvalid", "s_axil_awvalid", "s_axil_wvalid",
+                 "s_axil_bready", "s_axil_arvalid", "s_axil_rready"]
+        if self.build.channels == 2:
+            names += ["m_axi1_arready", "m_axi1_rvalid"]
+        for name in names:
             getattr(dut, name).value = 0
+
+    def record_of(self, channel, address):
+        """Record a fill reads, for the DRAM channels' checks. The table can be replaced."""
+        return self.table.record_of(channel, address)
 
     def fail(self, message):
         self.errors.append(message)
@@ -336,12 +367,30 @@ class Env:
         low = await self.read(address)
         return low | (await self.read(address + 4) << 32)
 
+    def dram_counts(self):
+        """DRAM counters as the channel models count them, or None while a read is out."""
+        if any(dram.outstanding() or dram.pending for dram in self.drams):
+            return None
+        counts = {}
+        for channel, prefix in enumerate(("DRAM", "DRAM1")):
+            seen = self.drams[channel].since_reset() if channel < len(self.drams) else (0, 0, 0)
+            counts.update(zip((f"{prefix}_READS", f"{prefix}_BEATS", f"{prefix}_ERRORS"), seen))
+        return counts
+
     async def counters(self, names=COUNTERS):
+        """Counters after a SNAPSHOT write.
+
+        When no DRAM read was out across the write, the DRAM counts the channel
+        models saw are kept in dram_snapshot, else it is None.
+        """
+        before = self.dram_counts()
         await self.write(SNAPSHOT, 1)
         self.snapshot_cycle = self.cycle
+        after = self.dram_counts()
+        self.dram_snapshot = before if before == after else None
         values = {}
         for name in names:
-            values[name] = await self.read64(COUNTER_BASE + 8 * COUNTERS.index(name))
+            values[name] = await self.read64(counter_address(COUNTERS.index(name)))
         return values
 
     async def configure(self, chain_limit=4, first_match=False):
@@ -351,7 +400,9 @@ class Env:
                 (build >> 8) & 0xF) != self.build.classes:
             raise AssertionError(f"ID 0x{identity:08x} BUILD 0x{build:08x} for the "
                                  f"{self.build.name} build")
-        await self.write64(TABLE_BASE_LO, TABLE_BASE)
+        await self.write64(TABLE_BASE_LO, self.table.bases[0])
+        if self.build.channels == 2:
+            await self.write64(TABLE_BASE1_LO, self.table.bases[1])
         await self.write64(RING_BASE_LO, RING_BASE)
         await self.write(RING_SIZE, self.ring_size)
         await self.set_chain_limit(chain_limit)
@@ -642,13 +693,19 @@ class Env:
                 return await self.read(STATUS)
             await ClockCycles(self.dut.clk, 10)
 
-    async def watch_reads(self, address, log):
+    async def watch_record(self, record, log):
+        """Append [issue cycle, answer cycle] for every fill of one record."""
+        channel, address = self.table.record_address(record)
+        await self.watch_reads(address, log, channel)
+
+    async def watch_reads(self, address, log, channel=0):
         """Append [issue cycle, answer cycle] for every DRAM read of one address."""
         edge = RisingEdge(self.dut.clk)
         open_reads = {}
+        dram = self.drams[channel]
         while True:
             await edge
-            pending = [r for r in self.dram.pending if r.address == address]
+            pending = [r for r in dram.pending if r.address == address]
             for request in pending:
                 if request not in open_reads:
                     open_reads[request] = [self.cycle, None]
@@ -670,6 +727,48 @@ class Env:
         self.table.dirty_rows.clear()
         self.table.dirty_filters.clear()
 
+    # ---------------------------------------------------------------- breakdown
+
+    def probe_fields(self, handle, width=None):
+        """Per-channel fields of a packed probe net, channel 0 in the low bits."""
+        channels = self.build.channels
+        width = width or len(handle) // channels
+        value = int(handle.value)
+        return [(value >> (width * channel)) & ((1 << width) - 1) for channel in range(channels)]
+
+    async def breakdown(self, cycles):
+        """Means and peaks, sampled every cycle of a window, of where lookups wait.
+
+        Gives tracker entries busy, and per channel the fills in flight, the
+        lookups on the wait list and the lookups parked each cycle. The probe
+        nets are only read.
+        """
+        top = self.dut.u_top
+        available = top.u_tracker.u_entries.available_q
+        probes = {"fills_in_flight": top.u_cache.fills_in_flight,
+                  "parked": top.u_cache.parked_count,
+                  "park_pushes": top.u_cache.park_pushes}
+        widths = {"park_pushes": 2}
+        sums = {name: [0] * self.build.channels for name in probes}
+        peaks = {name: [0] * self.build.channels for name in probes}
+        busy_sum = busy_peak = 0
+        edge = RisingEdge(self.dut.clk)
+        for _ in range(cycles):
+            await edge
+            busy = self.build.tracker_entries - int(available.value)
+            busy_sum += busy
+            busy_peak = max(busy_peak, busy)
+            for name, handle in probes.items():
+                for channel, value in enumerate(self.probe_fields(handle, widths.get(name))):
+                    sums[name][channel] += value
+                    peaks[name][channel] = max(peaks[name][channel], value)
+        result = {"cycles": cycles, "busy_entries": busy_sum / cycles,
+                  "busy_entries_peak": busy_peak}
+        for name in probes:
+            result[name] = [total / cycles for total in sums[name]]
+            result[name + "_peak"] = peaks[name]
+        return result
+
     # ---------------------------------------------------------------- traffic
 
     def send(self, beats):
@@ -687,10 +786,21 @@ class Env:
             await ClockCycles(self.dut.clk, 16)
         await ClockCycles(self.dut.clk, 4)
 
+    def dram_reads(self):
+        """Reads taken on every channel."""
+        return sum(dram.reads for dram in self.drams)
+
+    def fill_pending(self, record):
+        """A fill of the record is waiting for its answer."""
+        channel, address = self.table.record_address(record)
+        return any(r.arid != RING_ID and r.address == address
+                   for r in self.drams[channel].pending)
+
     def check(self):
-        for violation in self.dram.violations[:5]:
-            self.fail(f"AXI read request {violation}")
-        self.dram.violations = []
+        for dram in self.drams:
+            for violation in dram.violations[:5]:
+                self.fail(f"AXI read request {violation}")
+            dram.violations = []
         if self.errors:
             raise AssertionError(f"{len(self.errors)} mismatches, first: {self.errors[0]}")
 
@@ -934,6 +1044,8 @@ async def finish(env, counters=True):
     """Drain, compare every report, and check the counters that follow from them."""
     await env.drain()
     env.check()
+    env.dut._log.info("DRAM reads and beats by channel: " + ", ".join(
+        f"{dram.reads}/{dram.beats}" for dram in env.drams))
     if env.packets_checked != env.packets_sent:
         raise AssertionError(f"{env.packets_checked} reports for {env.packets_sent} packets")
     if counters:
@@ -961,6 +1073,8 @@ async def check_counters(env, values):
     # Bytes past the oversize cut may or may not count as taken
     if any(s.expected.oversize for s in done) or any(s.taken.oversize for s in held):
         del sums["BYTES_IN"]
+    if env.dram_snapshot is not None:
+        sums.update(env.dram_snapshot)
     for name, want in sums.items():
         if name in values and values[name] != want:
             env.fail(f"counter {name} {values[name]} expected {want}")

@@ -305,11 +305,10 @@ class Model:
 
     def compare(self, packet, text, position, class_index, record, seen):
         build = self.build
-        address = self.table.record_address(record)
-        if self.table.dram.has_error(address, 128):
+        if self.table.record_has_error(record):
             packet.scan_error = True
             return
-        image = self.table.dram.read(address, 128)
+        image = self.table.read_record(record)
         length = image[18]
         record_class = image[19]
         group = image[21]

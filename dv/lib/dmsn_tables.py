@@ -75,8 +75,13 @@ class Build:
     held_descriptors: int
     hole_entries: int
     cache_records: int
+    tracker_entries: int
+    channels: int
+    fills: int
+    channel_waits: int
 
     cache_ways = 4
+    record_bits = 16
 
     @property
     def classes(self):
@@ -114,12 +119,35 @@ class Build:
     def cache_sets(self):
         return self.cache_records // self.cache_ways
 
+    @property
+    def channel_records(self):
+        return (1 << self.record_bits) // self.channels
+
+    def channel_of(self, record):
+        return record & 1 if self.channels == 2 else 0
+
+    def cache_set(self, record):
+        """Cache set of a record: bit 0 picks the channel in two-channel builds."""
+        if self.channels == 2:
+            record >>= 1
+        return record & (self.cache_sets - 1)
+
+    @property
+    def set_stride(self):
+        """Record step between records of one channel and one cache set."""
+        return self.channels * self.cache_sets
+
+    def record_in_set(self, set_index, channel=0):
+        """Lowest record of a channel that falls in a cache set."""
+        set_index &= self.cache_sets - 1
+        return (set_index << 1) | channel if self.channels == 2 else set_index
+
 
 LARGE = Build("large", 32, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 16, 4096, 4096, 16, 1024, 9216, 512,
-              2048, 256, 64, 1024)
+              2048, 256, 64, 1024, 128, 2, 64, 32)
 SMALL = Build("small", 8, (2, 3, 4, 5, 6, 8, 12, 16), 4096, 4, 1024, 4096, 16, 1024, 9216, 128,
-              1024, 64, 16, 256)
-LAYOUT = Build("layout", 4, (2, 4), 256, 2, 16, 64, 4, 16, 1024, 16, 64, 8, 4, 16)
+              1024, 64, 16, 256, 32, 1, 16, 8)
+LAYOUT = Build("layout", 4, (2, 4), 256, 2, 16, 64, 4, 16, 1024, 16, 64, 8, 4, 16, 8, 2, 4, 4)
 BUILDS = {build.name: build for build in (LARGE, SMALL, LAYOUT)}
 
 
@@ -353,9 +381,12 @@ class Signature:
     row: int = None
 
 
+RECORD_BYTES = 128
+
+
 def record_bytes(signature):
     length = len(signature.data)
-    image = bytearray(128)
+    image = bytearray(RECORD_BYTES)
     image[0:8] = signature.add_gen.to_bytes(8, "little")
     image[8:16] = signature.delete_gen.to_bytes(8, "little")
     image[16:18] = signature.sig_id.to_bytes(2, "little")
@@ -408,13 +439,21 @@ class Row:
 # Table
 # ============================================================================
 
-class Table:
-    """Host view of records, bucket rows and filters, kept as the block holds them."""
+TABLE_BASES = (0x1000_0000, 0x3_4000_0000)
 
-    def __init__(self, build, dram=None, base=0x1000_0000):
+
+class Table:
+    """Host view of records, bucket rows and filters, kept as the block holds them.
+
+    Records live in one memory image per DRAM channel, each from its own base.
+    """
+
+    def __init__(self, build, images=None, bases=TABLE_BASES):
         self.build = build
-        self.dram = dram if dram is not None else DramImage()
-        self.base = base
+        if images is None:
+            images = [DramImage() for _ in range(build.channels)]
+        self.images = list(images)
+        self.bases = list(bases[:build.channels])
         self.rows = [Row(build.slots) for _ in range(build.rows)]
         self.filters = [[0] * 8 for _ in range(build.filters)]
         self.map = list(range(build.classes))
@@ -460,10 +499,44 @@ class Table:
     # ---------------------------------------------------------------- records
 
     def record_address(self, record):
-        return self.base + 128 * record
+        """Channel and address of a record."""
+        channel = self.build.channel_of(record)
+        index = record >> 1 if self.build.channels == 2 else record
+        return channel, self.bases[channel] + RECORD_BYTES * index
+
+    def record_of(self, channel, address):
+        """Record read by a fill at an address of a channel, or None."""
+        if channel >= len(self.bases):
+            return None
+        index, offset = divmod(address - self.bases[channel], RECORD_BYTES)
+        if offset or not 0 <= index < self.build.channel_records:
+            return None
+        return (index << 1) | channel if self.build.channels == 2 else index
+
+    def record_image(self, record):
+        """Memory image of the record's channel and the record's address in it."""
+        channel, address = self.record_address(record)
+        return self.images[channel], address
+
+    def read_record(self, record, length=RECORD_BYTES):
+        image, address = self.record_image(record)
+        return image.read(address, length)
+
+    def write_record_bytes(self, record, offset, data):
+        image, address = self.record_image(record)
+        image.write(address + offset, data)
+
+    def add_record_error(self, record):
+        """Answer every read of the record with SLVERR."""
+        image, address = self.record_image(record)
+        image.add_error(address, RECORD_BYTES)
+
+    def record_has_error(self, record):
+        image, address = self.record_image(record)
+        return image.has_error(address, RECORD_BYTES)
 
     def write_record(self, signature):
-        self.dram.write(self.record_address(signature.record), record_bytes(signature))
+        self.write_record_bytes(signature.record, 0, record_bytes(signature))
 
     def choose_class(self, length):
         lengths = self.build.class_lengths

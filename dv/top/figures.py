@@ -8,7 +8,7 @@ import time
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from dmsn_env import build_of, finish, start
+from dmsn_env import RING_ID, build_of, finish, start
 from dmsn_tables import Signature
 
 LINE_RATE_CYCLES = 20000
@@ -16,7 +16,6 @@ LINE_RATE_TARGET = 0.98
 LATENCY_HIT = 48
 LATENCY_DRAM = 250
 LATENCY_PACKETS = 1200
-FILLS_IN_FLIGHT = {"large": 32, "small": 16}
 RETIRE_TARGET = 1.0
 FIRST_BEAT_LINES = 2
 REFUSAL_CAUSES = ("gap", "debt", "credit", "output", "lines", "tags", "release_pending", "other")
@@ -242,14 +241,17 @@ def miss_traffic(env, rng, signatures):
 
 
 async def watch_fills(env, cycles):
-    """Cycle of every record fill request."""
+    """Cycle of every record fill request, a list per channel."""
     dut = env.dut
     edge = RisingEdge(dut.clk)
+    ports = [(dut.m_axi_arvalid, dut.m_axi_arready, dut.m_axi_arid)]
+    if env.build.channels == 2:
+        ports.append((dut.m_axi1_arvalid, dut.m_axi1_arready, dut.m_axi1_arid))
     while True:
         await edge
-        if (int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value)
-                and int(dut.m_axi_arid.value) < 32):
-            cycles.append(env.cycle)
+        for channel, (valid, ready, arid) in enumerate(ports):
+            if int(valid.value) and int(ready.value) and int(arid.value) != RING_ID:
+                cycles[channel].append(env.cycle)
 
 
 def peak_in_window(cycles, window):
@@ -288,7 +290,7 @@ async def latency(dut, misses):
 
     before = await env.counters(("CACHE_MISSES", "RECORDS_FETCHED"))
     first = len(env.done)
-    fills = []
+    fills = [[] for _ in range(build.channels)]
     valid_start = env.valid_cycles
     if misses:
         monitor = cocotb.start_soon(watch_fills(env, fills))
@@ -316,11 +318,12 @@ async def latency(dut, misses):
     if misses:
         span = slots[-1].last_cycle - slots[0].first_cycle + 1
         valid = env.valid_cycles - valid_start
-        peak = peak_in_window(fills, dram)
-        capacity = FILLS_IN_FLIGHT[build.name]
+        peaks = [peak_in_window(channel, dram) for channel in fills]
+        peak = max(peaks)
+        capacity = build.fills
         lookups = sum(slot.expected.lookups for slot in slots)
         line += (f" input_cycles={span} input_valid={valid} model_lookups={lookups} "
-                 f"peak_fills={peak}/{dram} capacity={capacity}")
+                 f"peak_fills={'+'.join(map(str, peaks))}/{dram} capacity={capacity}")
     print(f"{line} wall={time.time() - wall:.0f}s")
 
     if not misses and new_misses:
@@ -334,8 +337,8 @@ async def latency(dut, misses):
             raise AssertionError(f"{lookups} record lookups in the model for "
                                  f"{len(signatures) - 1} cold matches")
         if peak > capacity:
-            raise AssertionError(f"{peak} fills in {dram} cycles, beyond the {capacity} "
-                                 f"the figure applies to")
+            raise AssertionError(f"{peak} fills of one channel in {dram} cycles, beyond "
+                                 f"the {capacity} the figure applies to")
     if worst > bound:
         raise AssertionError(f"latency {worst} cycles above {bound}")
 

@@ -8,7 +8,7 @@ import time
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from dmsn_env import finish, start
+from dmsn_env import RING_ID, finish, start
 from dmsn_tables import (FAMILY_A, FAMILY_B, random_key, rebuild_descriptor, rebuild_images,
                          swap_descriptor)
 from figures import LINE_RATE_CYCLES, LINE_RATE_TARGET, record_indices, standard_workload
@@ -81,7 +81,7 @@ async def watch_ring_reads(env, log):
     while True:
         await edge
         if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and int(
-                dut.m_axi_arid.value) == 63:
+                dut.m_axi_arid.value) == RING_ID:
             address = int(dut.m_axi_araddr.value)
             beats = int(dut.m_axi_arlen.value) + 1
             log.append((env.cycle, address, address + 32 * beats))
@@ -104,12 +104,12 @@ async def keyed_line_rate(dut, cycles=LINE_RATE_CYCLES, latency=250):
     env = await start(dut, input_pause=0.0, output_pause=0.0, latency=latency,
                       watchdog_cycles=cycles + 400000)
     build = env.build
-    env.dram.latency_by_id[63] = 20
+    env.dram.latency_by_id[RING_ID] = 20
     await load_key(env, FAMILY_A, random_key(rng))
     await load_key(env, FAMILY_B, random_key(rng))
     classes_b = [c for c in range(build.classes) if c % 2 == 0]
     await set_families(env, classes_b)
-    env.dram.latency_by_id.pop(63)
+    env.dram.latency_by_id.pop(RING_ID)
 
     signatures = record_indices(standard_workload(build, rng))
     for signature in signatures:

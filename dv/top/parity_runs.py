@@ -11,8 +11,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import figures
 from dmsn_backdoor import CACHE_DATA_BITS, CACHE_PARITY_BITS, Backdoor
-from dmsn_env import (COUNTER_BASE, COUNTERS, CTRL, CTRL_SCRUB, CUR_GEN_LO, INT_ENABLE,
-                      INT_STATUS, PARITY_LOG, SNAPSHOT, build_of, filter_location, finish,
+from dmsn_env import (COUNTERS, CTRL, CTRL_SCRUB, CUR_GEN_LO, INT_ENABLE, INT_STATUS, PARITY_LOG,
+                      RING_ID, SNAPSHOT, build_of, counter_address, filter_location, finish,
                       start)
 from dmsn_tables import FILTER_WORD_BITS, add_descriptor, parity
 from dmsn_tb import simulator_errors
@@ -23,7 +23,6 @@ DRAIN_GEN_LO = 0x038
 CAUSE_DRAIN_REACHED = 0x4
 CAUSE_CORRECTED = 0x20
 CAUSE_HARD = 0x40
-RING_ID = 63
 
 LOG_VALID = 1 << 31
 LOG_OVERFLOW = 1 << 30
@@ -61,7 +60,7 @@ async def parity_counts(env, names=PARITY_COUNTERS):
 
 
 async def counter_low(env, name):
-    return await env.read(COUNTER_BASE + 8 * COUNTERS.index(name))
+    return await env.read(counter_address(COUNTERS.index(name)))
 
 
 def parse_log(value):
@@ -122,12 +121,12 @@ async def checked(run):
 # ============================================================================
 
 def spread_signatures(build, rng, count, first_sig=0):
-    """Cold signatures whose records fall in different cache sets."""
+    """Cold signatures whose records fall in different cache sets, alternating channels."""
     signatures = figures.cold_signatures(build, rng, count)
     stride = max(1, build.cache_sets // count)
     for index, signature in enumerate(signatures):
         signature.sig_id = first_sig + index
-        signature.record = 1 + index * stride
+        signature.record = build.record_in_set(1 + index * stride, index % build.channels)
     return signatures
 
 

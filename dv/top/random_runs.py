@@ -120,12 +120,13 @@ async def errors(dut):
                        class_index=7) for index in range(40)]
     env = await start(dut, signatures + chain, chain_limit=1, input_pause=0.1,
                       output_pause=0.4)
-    for signature in rng.sample(signatures, 6):
-        env.image.add_error(env.table.record_address(signature.record), 128)
+    # Failing records in both channels
+    for parity in (0, 1):
+        for signature in rng.sample([s for s in signatures if s.record % 2 == parity], 3):
+            env.table.add_record_error(signature.record)
     for signature in rng.sample(signatures, 4):
-        address = env.table.record_address(signature.record)
         field = rng.choice(((18, 1), (18, 65), (19, 8), (21, 16)))
-        env.image.write(address + field[0], bytes([field[1]]))
+        env.table.write_record_bytes(signature.record, field[0], bytes([field[1]]))
     pool = signatures + chain
     for phase in range(2):
         for _ in range(150):

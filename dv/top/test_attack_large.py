@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from collide import false_windows, probe_rate
-from dmsn_env import finish, start
+from dmsn_env import RING_ID, finish, start
 from dmsn_tables import FAMILY_A, FAMILY_B, Signature, random_key
 from figures import LINE_RATE_TARGET, record_indices, standard_workload
 from keyed import BANK_NAMES, CLEAR_CYCLES, figure, load_key, rotate
@@ -30,7 +30,7 @@ async def loaded_env(dut, rng, extra=()):
     """Line-rate workload loaded by backdoor under a random bank A key."""
     env = await start(dut, input_pause=0.0, output_pause=0.0, latency=250,
                       watchdog_cycles=2000000)
-    env.dram.latency_by_id[63] = 20
+    env.dram.latency_by_id[RING_ID] = 20
     await load_key(env, FAMILY_A, random_key(rng))
     signatures = record_indices(standard_workload(env.build, rng))
     for signature in extra:

@@ -8,12 +8,11 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_RESTART, CTRL_SCAN, CTRL_SCRUB, CUR_GEN_LO, FILTER_MAP,
-                      INT_STATUS, RING_CONSUMER, STATUS, finish, start)
+                      INT_STATUS, RING_CONSUMER, RING_ID, STATUS, finish, start)
 from dmsn_tables import (FLAG_COMMIT, FLAG_NOCASE, FLAG_ROW_UNLINK, NO_ROW, OP_DELETE,
                          OP_INSERT, OP_REBUILD, OP_SWAP, OP_UNLINK, Signature, add_descriptor,
                          descriptor)
 
-RING_ID = 63
 ALPHABET = b"abcdefghijklmnopqrstuvwxyzABCDEFGHIJKLMNOPQRSTUVWXYZ0123456789/._-"
 
 
@@ -83,7 +82,7 @@ async def delete_in_flight(dut):
 
     fills = []
     ring_reads = []
-    cocotb.start_soon(env.watch_reads(env.table.record_address(target.record), fills))
+    cocotb.start_soon(env.watch_record(target.record, fills))
     cocotb.start_soon(env.watch_reads(env.ring_address(env.ring_producer), ring_reads))
     for index in range(40):
         env.send(env.traffic.beats(b"..." + target.data + embed(rng, others, 10, most=2)))

@@ -7,23 +7,19 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from dmsn_env import CUR_GEN_LO, TABLE_BASE, build_of, finish, start
+from dmsn_env import CUR_GEN_LO, RING_ID, build_of, finish, start
 from dmsn_tables import FLAG_COMMIT, OP_DELETE, Signature, descriptor
 from figures import LATENCY_HIT, cold_signatures
 
-RING_ID = 63
-RECORD_BYTES = 128
 RECORD_BEATS = 4
 
 # Queue figures per build
-FILLS = {"large": 32, "small": 16, "layout": 4}
 REORDER_ENTRIES = {"large": 512, "small": 128, "layout": 16}
 BEATS_AWAITING = {"large": 64, "small": 32, "layout": 16}
 
 
 def pending_fill(env, signature):
-    low = env.table.record_address(signature.record)
-    return any(r.arid != RING_ID and low <= r.address < low + 128 for r in env.dram.pending)
+    return env.fill_pending(signature.record)
 
 
 def joined(signatures, separator=b"."):
@@ -35,11 +31,14 @@ def joined(signatures, separator=b"."):
 # ============================================================================
 
 class FillMonitor:
-    """Record fill requests and last read beats seen on the AXI master."""
+    """Record fill requests and last read beats seen on the AXI masters.
+
+    IDs and lines are kept as (channel, ID) and (channel, address).
+    """
 
     def __init__(self, env):
         self.env = env
-        self.limit = FILLS[env.build.name]
+        self.limit = env.build.fills
         self.open = {}
         self.issued = []
         self.returned = []
@@ -51,6 +50,10 @@ class FillMonitor:
     async def run(self):
         dut = self.env.dut
         edge = RisingEdge(dut.clk)
+        prefixes = ("m_axi", "m_axi1")[:self.env.build.channels]
+        ports = [{name: getattr(dut, f"{prefix}_{name}")
+                  for name in ("arvalid", "arready", "arid", "araddr", "arlen", "rvalid",
+                               "rready", "rlast", "rid")} for prefix in prefixes]
         while True:
             await edge
             if not int(dut.rst_n.value):
@@ -58,31 +61,35 @@ class FillMonitor:
                 continue
 
             # A request in the cycle of the last beat of its ID reuses the ID too early
-            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-                arid = int(dut.m_axi_arid.value)
-                if arid != RING_ID:
-                    self.request(arid, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value))
-            if (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
-                    and int(dut.m_axi_rlast.value)):
-                rid = int(dut.m_axi_rid.value)
-                if rid in self.open:
-                    self.returned.append((self.env.cycle, rid, self.open.pop(rid),
-                                          self.env.accepted_cycles))
+            for channel, port in enumerate(ports):
+                if int(port["arvalid"].value) and int(port["arready"].value):
+                    arid = int(port["arid"].value)
+                    if arid != RING_ID:
+                        self.request(channel, arid, int(port["araddr"].value),
+                                     int(port["arlen"].value))
+                if (int(port["rvalid"].value) and int(port["rready"].value)
+                        and int(port["rlast"].value)):
+                    rid = (channel, int(port["rid"].value))
+                    if rid in self.open:
+                        self.returned.append((self.env.cycle, rid, self.open.pop(rid),
+                                              self.env.accepted_cycles))
 
-    def request(self, arid, address, length):
+    def request(self, channel, arid, address, length):
         cycle = self.env.cycle
         if arid >= self.limit:
-            self.violations.append(f"cycle {cycle}: fill under ID {arid}")
-        if arid in self.open:
-            self.violations.append(f"cycle {cycle}: ID {arid} reused before its last beat")
-        if length + 1 != RECORD_BEATS or (address - TABLE_BASE) % RECORD_BYTES:
+            self.violations.append(f"cycle {cycle}: fill under ID {arid} on channel {channel}")
+        if (channel, arid) in self.open:
+            self.violations.append(f"cycle {cycle}: ID {arid} on channel {channel} reused "
+                                   f"before its last beat")
+        if length + 1 != RECORD_BEATS or self.env.table.record_of(channel, address) is None:
             self.violations.append(f"cycle {cycle}: fill of {length + 1} beats at "
-                                   f"0x{address:x}")
-        self.open[arid] = address
-        self.issued.append((cycle, arid, address))
-        self.peak = max(self.peak, len(self.open))
-        sharing = sum(1 for line in self.open.values() if line == address)
-        self.line_peak[address] = max(self.line_peak.get(address, 0), sharing)
+                                   f"0x{address:x} on channel {channel}")
+        line = (channel, address)
+        self.open[(channel, arid)] = line
+        self.issued.append((cycle, (channel, arid), line))
+        self.peak = max(self.peak, sum(1 for c, _ in self.open if c == channel))
+        sharing = sum(1 for other in self.open.values() if other == line)
+        self.line_peak[line] = max(self.line_peak.get(line, 0), sharing)
 
     def of(self, signature):
         address = self.env.table.record_address(signature.record)
@@ -253,14 +260,14 @@ async def delete_during_fill(dut):
     env = await start(dut, [target], latency=1500)
     monitor = FillMonitor(env)
     env.dram.latency_by_id[RING_ID] = 20
-    env.dram.snapshot = True
+    for dram in env.drams:
+        dram.snapshot = True
     text = b".." + target.data + b".."
 
     env.send(env.traffic.beats(text))
     await wait_for_fill(env, target)
 
-    address = env.table.record_address(target.record)
-    env.image.write(address + 8, (1).to_bytes(8, "little"))
+    env.table.write_record_bytes(target.record, 8, (1).to_bytes(8, "little"))
     await env.post([descriptor(OP_DELETE, FLAG_COMMIT, target.class_index, target.record,
                                generation=1)])
     generation = await env.read(CUR_GEN_LO)

@@ -61,8 +61,8 @@ async def first_match_mode(dut):
 async def dram_error(dut):
     signatures = [Signature(1, b"malware"), Signature(2, b"virus!"), Signature(3, b"trojan")]
     env = await start(dut, signatures)
-    env.image.add_error(env.table.record_address(0), 128)
-    env.image.write(env.table.record_address(2) + 18, bytes([70]))
+    env.table.add_record_error(0)
+    env.table.write_record_bytes(2, 18, bytes([70]))
     await env.write(INT_ENABLE, 0x1F)
     env.send(env.traffic.beats(b"a malware and a virus!"))
     env.send(env.traffic.beats(b"virus! only"))
@@ -72,7 +72,8 @@ async def dram_error(dut):
     flags = [s.report["scan_error"] for s in env.done]
     if flags != [True, False, True, True]:
         raise AssertionError(f"scan error flags {flags}")
-    values = await env.counters(("SCAN_ERRORS", "DRAM_ERRORS"))
+    values = await env.counters(("SCAN_ERRORS", "DRAM_ERRORS", "DRAM1_ERRORS"))
+    values["DRAM_ERRORS"] += values.pop("DRAM1_ERRORS")
     status = await env.read(INT_STATUS)
     dut._log.info(f"counters {values} INT_STATUS 0x{status:x} irq {int(dut.irq.value)}")
     if values["SCAN_ERRORS"] < 3 or values["DRAM_ERRORS"] < 1:

@@ -9,8 +9,8 @@ import cocotb
 from cocotb.triggers import ClockCycles
 from cocotbext.axi.axil_channels import AxiLiteAWTransaction, AxiLiteWTransaction
 
-from dmsn_env import (KEY_BASE, KEY_STATUS, RING_CONSUMER, STATUS, Env, finish, start,
-                      watchdog)
+from dmsn_env import (KEY_BASE, KEY_STATUS, RING_CONSUMER, RING_ID, STATUS, Env, finish,
+                      start, watchdog)
 from dmsn_tables import (FAMILY_A, FAMILY_B, KEY_FIELD, KEY_WORDS, SMALL, Signature,
                          insert_descriptor, keyed_filter_indices, random_key,
                          rebuild_descriptor, rebuild_images, swap_descriptor)
@@ -242,7 +242,7 @@ def check_freed(env, attempts, bank):
 @cocotb.test()
 async def bank_free_after_clear(dut):
     env, rng = await keyed_env(dut, 4)
-    env.dram.latency_by_id[63] = 40
+    env.dram.latency_by_id[RING_ID] = 40
     await load_key(env, FAMILY_A, random_key(rng))
     signatures = spread(rng, 48, range(8))
     await env.add_through_ring(signatures, generation=1)
@@ -327,7 +327,7 @@ async def hold_rebuild(env, rng):
             raise AssertionError("the INSERTs were not fetched while the SWAP ahead of them "
                                  "waited, so the case does not reach the prefetch buffer")
         await ClockCycles(dut.clk, 8)
-    await ClockCycles(dut.clk, 2 * env.dram.latency_by_id[63])
+    await ClockCycles(dut.clk, 2 * env.dram.latency_by_id[RING_ID])
     return HeldRebuild(rebuilt_class, rebuilt + side + others, keys, inserts, swap_index,
                        reads, monitor)
 
@@ -353,7 +353,7 @@ async def finish_held_rebuild(env, held, last_issue):
 @cocotb.test()
 async def prefetched_rehash(dut):
     env, rng = await keyed_env(dut, 5)
-    env.dram.latency_by_id[63] = 24
+    env.dram.latency_by_id[RING_ID] = 24
     await load_key(env, FAMILY_A, random_key(rng))
     await load_key(env, FAMILY_B, random_key(rng))
     held = await hold_rebuild(env, rng)
@@ -398,7 +398,7 @@ async def write_without_strobes(env, bank, index, word):
 @cocotb.test()
 async def key_write_no_strobe(dut):
     env, rng = await keyed_env(dut, 7)
-    env.dram.latency_by_id[63] = 24
+    env.dram.latency_by_id[RING_ID] = 24
     await load_key(env, FAMILY_A, random_key(rng))
     await load_key(env, FAMILY_B, random_key(rng))
     held = await hold_rebuild(env, rng)

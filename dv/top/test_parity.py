@@ -1109,7 +1109,8 @@ class RepairRun:
         env.random.seed(self.seed)
         env.traffic.random.seed(self.seed + 1)
         env.traffic.next_seq.clear()
-        env.dram.random.seed(self.seed + 2)
+        for channel, dram in enumerate(env.drams):
+            dram.random.seed(self.seed + 2 + 97 * channel)
         self.random.seed(self.seed + 3)
 
     async def feed(self):

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from dmsn_backdoor import CACHE_DATA_BITS, Backdoor
-from dmsn_env import INT_STATUS, build_of, finish, start
+from dmsn_env import CACHE_RETIRED, INT_STATUS, build_of, finish, start
 from dmsn_model import check_report
 from dmsn_tables import FLAG_COMMIT, OP_DELETE, Signature, add_descriptor, descriptor
 from dmsn_tb import simulator_errors
@@ -36,8 +36,7 @@ async def cache_start(dut, count, seed, **options):
 async def lookup(env, signature):
     """One packet with the signature, with the fills of its record watched."""
     log = []
-    watcher = cocotb.start_soon(env.watch_reads(env.table.record_address(signature.record),
-                                                log))
+    watcher = cocotb.start_soon(env.watch_record(signature.record, log))
     sent = env.cycle
     env.send(env.traffic.beats(text_of(signature)))
     await finish(env, counters=False)
@@ -80,8 +79,7 @@ async def data_flip_refetch(dut):
 
         # The failing hit, then cached hits right behind it
         log = []
-        watcher = cocotb.start_soon(env.watch_reads(env.table.record_address(target.record),
-                                                    log))
+        watcher = cocotb.start_soon(env.watch_record(target.record, log))
         first = len(env.done)
         env.send(env.traffic.beats(text_of(target)))
         for other in others:
@@ -197,7 +195,7 @@ async def tag_flip(dut):
         line = locate(bd, [target])[target.record]
         tag = bd.cache_tag(*line, "tag")
         aimed = field == "tag" and tag == target.record >> set_bits and (
-            line[0] == target.record % build.cache_sets)
+            line[0] == build.cache_set(target.record))
         await clear_log(env)
         before = await parity_counts(env)
         bd.flip_cache_tag(*line, field, flipped if field == "tag" else 0)
@@ -255,12 +253,13 @@ async def stuck_data_bit(dut):
             parts += [chosen.data, b"." * rng.randint(1, 4)]
         env.send(env.traffic.beats(b"".join(parts)))
     await finish(env, counters=False)
-    stuck.release()
     env.check_reports = True
 
     steps = differences(before, await parity_counts(env))
     scans = (await env.counters(("SCAN_ERRORS",)))["SCAN_ERRORS"] - scan_before
     status = await env.read(INT_STATUS)
+    retired = await env.read(CACHE_RETIRED)
+    retirements = (await env.counters(("CACHE_RETIRED",)))["CACHE_RETIRED"]
     problems = []
     flagged = 0
     for slot in env.done[first:]:
@@ -282,10 +281,28 @@ async def stuck_data_bit(dut):
         problems.append(f"{flagged} reports flagged with PARITY_HARD "
                         f"{int(bool(status & CAUSE_HARD))} and SCAN_ERRORS {scans}")
 
-    # Released, the line serves every lookup again
+    # The way is retired at its second failure after a refill, so the
+    # failures stop long before the hits do
+    set_index, way = line
+    dut._log.info(f"CACHE_RETIRED 0x{retired:08x}, counter {retirements}")
+    if retired != (1 << 16 | set_index << 2 | way) or retirements != 1:
+        problems.append(f"CACHE_RETIRED 0x{retired:x} and counter {retirements}, expected "
+                        f"one way retired at set {set_index} way {way}")
+    if not status & CAUSE_HARD:
+        problems.append("PARITY_HARD not raised by the retirement")
+    if steps["CACHE_DATA_PARITY"] > 8:
+        problems.append(f"{steps['CACHE_DATA_PARITY']} data failures with the way retired")
+
+    # Still stuck, the retired way is never used and every report is exact
     for signature in signatures:
         env.send(env.traffic.beats(text_of(signature)))
+    for _ in range(40):
+        env.send(env.traffic.beats(target.data + b"." + target.data))
     await finish(env)
+    after = differences(before, await parity_counts(env))
+    if after["CACHE_DATA_PARITY"] != steps["CACHE_DATA_PARITY"]:
+        problems.append("a data failure after the way was retired")
+    stuck.release()
     raise_problems(env, problems)
 
 
@@ -469,12 +486,19 @@ class Meeting:
             raise AssertionError(f"{operation} did not invalidate line {line}")
         return drops[line][0] - posted
 
+    # Each trial flips the scout and target again after their refill. A scrub
+    # pass over the idle cache first passes both lines and clears their suspect
+    # bits, or the flip would retire their ways.
+    async def pass_checks(self):
+        await ClockCycles(self.env.dut.clk, 4 * self.env.build.cache_records)
+
     async def distance(self):
         """Cycles from the scrub finding S to its visit of T."""
         env, bd = self.env, self.bd
         await warm(env, [self.scout, self.target])
         lines = self.lines()
         scout, target = lines[self.scout.record], lines[self.target.record]
+        await self.pass_checks()
         drops = {}
         watcher = cocotb.start_soon(watch_valid(env, bd, [scout, target], drops))
         bd.flip_cache_data(*scout, 1, 0)
@@ -491,7 +515,7 @@ class Meeting:
         if self.lines() != lines:
             return None
         scout, target = lines[self.scout.record], lines[self.target.record]
-        await ClockCycles(env.dut.clk, 8)
+        await self.pass_checks()
         await clear_log(env)
         before = await parity_counts(env)
         drops = {}
@@ -635,6 +659,12 @@ class InFlight:
             raise AssertionError(f"failing hit did not invalidate line {line}")
         return drops[line][0] - sent
 
+    # Each trial flips the scout and target again after their refill. A scrub
+    # pass over the idle cache first passes both lines and clears their suspect
+    # bits, or the flip would retire their ways.
+    async def pass_checks(self):
+        await ClockCycles(self.env.dut.clk, 4 * self.env.build.cache_records)
+
     async def distance(self):
         await self.warm()
         distance, lines = await self.meeting.distance()
@@ -652,8 +682,7 @@ class InFlight:
         drops = {}
         watcher = cocotb.start_soon(watch_valid(env, bd, [scout, target], drops))
         fills = []
-        reads = cocotb.start_soon(env.watch_reads(env.table.record_address(self.reader.record),
-                                                  fills))
+        reads = cocotb.start_soon(env.watch_record(self.reader.record, fills))
         bd.flip_cache_data(*scout, 2, 1)
         found = await wait_drop(env, drops, scout, 4 * env.build.cache_records, "scout")
 
@@ -746,7 +775,7 @@ async def in_flight_sweep(dut, seed, neighbour):
     reader = meeting.target
     if neighbour:
         reader = Signature(90, bytes(rng.choice(ALPHABET) for _ in range(12)), class_index=5,
-                           record=meeting.target.record + build.cache_sets)
+                           record=meeting.target.record + build.set_stride)
         env.table.add(reader)
         await env.backdoor()
     flight = InFlight(env, bd, meeting, reader)

@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, CTRL_SCRUB, INIT_CYCLES, REASSEMBLY_STATUS,
-                      check_counters, finish, start)
+                      RING_ID, check_counters, finish, start)
 from dmsn_reassembly import HOLD, JOIN, LINE_BYTES, REFUSE_JOIN, SCAN
 from dmsn_tables import FLAG_COMMIT, OP_NOP, Signature, add_descriptor, descriptor
 from figures import LATENCY_HIT
@@ -18,7 +18,6 @@ from test_command import check_map, rebuild_descriptors
 SEQ_MASK = 0xFFFFFFFF
 LONG_LIMIT = 1_000_000
 FILLER = b"abcdefghij0123456789 .,-"
-RING_ID = 63
 
 # Release timing at the ports, in cycles after an acceptance
 FILL_PENDING = 5

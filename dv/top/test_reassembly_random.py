@@ -458,12 +458,13 @@ async def errors(dut, packets=300):
                       output_pause=0.4, reassembly=True, hold_window=HOLD_WINDOW,
                       hold_limit=HOLD_LIMIT, watchdog_cycles=1500000)
     build = env.build
-    for signature in rng.sample(signatures, 6):
-        env.image.add_error(env.table.record_address(signature.record), 128)
+    # Failing records in both channels
+    for parity in (0, 1):
+        for signature in rng.sample([s for s in signatures if s.record % 2 == parity], 3):
+            env.table.add_record_error(signature.record)
     for signature in rng.sample(signatures, 4):
-        address = env.table.record_address(signature.record)
         field = rng.choice(((18, 1), (18, 65), (19, 8), (21, 16)))
-        env.image.write(address + field[0], bytes([field[1]]))
+        env.table.write_record_bytes(signature.record, field[0], bytes([field[1]]))
     stimulus = ReorderedTraffic(rng, signatures + chain, pick_flows(rng, build, 24),
                                 flows_in_range=build.flows)
 

@@ -5,11 +5,12 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from dmsn_env import (CAUSE_PARITY_CORRECTED, CAUSE_PARITY_HARD, COUNTER_BASE, COUNTERS, CTRL,
+from dmsn_env import (CACHE_RETIRED, CAUSE_PARITY_CORRECTED, CAUSE_PARITY_HARD, COUNTERS, CTRL,
                       CTRL_SCRUB, HOLD_LIMIT, HOLD_WINDOW, INT_ENABLE, INT_STATUS, PARITY_LOG,
-                      REASSEMBLY_STATUS, SNAPSHOT, VERSION, Env, watchdog)
+                      REASSEMBLY_STATUS, SNAPSHOT, TABLE_BASE1_HI, TABLE_BASE1_LO, TABLE_BASE_HI,
+                      TABLE_BASE_LO, VERSION, Env, counter_address, watchdog)
 
-RELEASE = 0x0104
+RELEASE = 0x0105
 
 RESET_VALUES = {
     CTRL: 0x21,
@@ -17,6 +18,9 @@ RESET_VALUES = {
     HOLD_LIMIT: 4096,
     REASSEMBLY_STATUS: 0,
     PARITY_LOG: 0,
+    TABLE_BASE1_LO: 0,
+    TABLE_BASE1_HI: 0,
+    CACHE_RETIRED: 0,
 }
 
 REASSEMBLY_COUNTERS = range(20, 24)
@@ -72,8 +76,8 @@ async def reassembly_registers(dut):
             wrong.append(f"0x{address:03x} reads 0x{got:08x}, reset value 0x{value:08x}")
     await env.write(SNAPSHOT, 1)
     for n in REASSEMBLY_COUNTERS:
-        low = await env.read(COUNTER_BASE + 8 * n)
-        high = await env.read(COUNTER_BASE + 8 * n + 4)
+        low = await env.read(counter_address(n))
+        high = await env.read(counter_address(n) + 4)
         if high << 32 | low:
             wrong.append(f"counter {n} reads {high << 32 | low} after reset")
 
@@ -91,8 +95,8 @@ async def reassembly_registers(dut):
 
 async def read_counter(env, n):
     """Counter n as software reads it, with OKAY on both words."""
-    low = await env.read(COUNTER_BASE + 8 * n)
-    high = await env.read(COUNTER_BASE + 8 * n + 4)
+    low = await env.read(counter_address(n))
+    high = await env.read(counter_address(n) + 4)
     return high << 32 | low
 
 
@@ -155,4 +159,50 @@ async def parity_registers(dut):
     for name, first, last in zip(("FILTER_SCRUBS", "CACHE_SCRUBS"), before, after):
         if last != first:
             wrong.append(f"{name} stepped {last - first} times with the scrub disabled")
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def channel_registers(dut):
+    env = Env(dut, seed=cocotb.RANDOM_SEED)
+    cocotb.start_soon(watchdog(dut, 40000))
+    await env.reset()
+    wrong = []
+    two = env.build.channels == 2
+
+    # Both words of each base hold their own value, so a swapped word or base shows
+    patterns = ((TABLE_BASE_LO, 0x89ABCDE0), (TABLE_BASE_HI, 0x00000012),
+                (TABLE_BASE1_LO, 0x40000080), (TABLE_BASE1_HI, 0x00000003))
+    for address, value in patterns:
+        response = await env.axil.write(address, value.to_bytes(4, "little"))
+        if int(response.resp):
+            wrong.append(f"write of 0x{address:03x} answered {int(response.resp)}")
+    for address, value in patterns:
+        want = value if two or address in (TABLE_BASE_LO, TABLE_BASE_HI) else 0
+        got = await env.read(address)
+        if got != want:
+            wrong.append(f"0x{address:03x} reads 0x{got:08x} after writing 0x{value:08x}, "
+                         f"0x{want:08x} expected")
+
+    # Single-lane writes
+    response = await env.axil.write(TABLE_BASE1_LO + 2, b"\x5a")
+    got = await env.read(TABLE_BASE1_LO)
+    want = 0x405A0080 if two else 0
+    if int(response.resp) or got != want:
+        wrong.append(f"TABLE_BASE1_LO reads 0x{got:08x} after a byte write of 0x5a to byte 2 "
+                     f"(answered {int(response.resp)}), 0x{want:08x} expected")
+
+    # CACHE_RETIRED ignores writes
+    await env.axil.write(CACHE_RETIRED, b"\xff" * 4)
+    got = await env.read(CACHE_RETIRED)
+    if got:
+        wrong.append(f"CACHE_RETIRED reads 0x{got:08x} after a write of ones")
+
+    # Counters from 31 on read zero after reset in their block, OKAY on both words
+    await env.write(SNAPSHOT, 1)
+    for n in range(COUNTERS.index("DRAM_BEATS"), len(COUNTERS)):
+        value = await read_counter(env, n)
+        if value:
+            wrong.append(f"counter {n} {COUNTERS[n]} at 0x{counter_address(n):03x} reads "
+                         f"{value} after reset")
     assert not wrong, "; ".join(wrong)

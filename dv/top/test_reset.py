@@ -111,7 +111,7 @@ async def reset_mid_traffic(dut):
 @cocotb.test()
 async def ring_after_reset(dut):
     env = await start(dut)
-    env.table.base = 0
+    env.table.bases = [0] * env.build.channels
     env.ring_size = 0
     signature = Signature(77, b"right after reset", record=1, class_index=7, add_gen=1)
     row, new_row, head = env.table.add(signature)

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from dmsn_env import (CHAIN_LIMIT, CUR_GEN_LO, FILTER_MAP, KEY_BASE, KEY_STATUS, OLDEST_GEN_LO,
-                      RING_CONSUMER, STATUS, check_counters, start)
+                      RING_CONSUMER, RING_ID, STATUS, check_counters, start)
 from dmsn_model import key_write_accepted
 from dmsn_tables import (FAMILY_A, FAMILY_B, FLAG_COMMIT, FLAG_NOCASE, FLAG_ROW_UNLINK,
                          IDENTITY_KEY, KEY_WORDS, OP_DELETE, OP_UNLINK, Signature,
@@ -453,7 +453,7 @@ async def rotate_all_classes(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 40)
     env = await start(dut, input_pause=0.1, output_pause=0.2, latency=(60, 200),
                       watchdog_cycles=1500000)
-    env.dram.latency_by_id[63] = (20, 60)
+    env.dram.latency_by_id[RING_ID] = (20, 60)
     build = env.build
     count = 60 if build.classes > 2 else 30
     signatures = make_signatures(rng, build, count, 1)
@@ -572,7 +572,7 @@ async def reset_mid_rotation(dut):
         env.fail(f"KEY_STATUS 0x{during['value']:08x} in the initialization sweep")
 
     # Fresh host view: bank A the zero key but for that word, bank B the zero key
-    env.table = Table(build, env.image, env.table.base)
+    env.table = Table(build, env.images, env.table.bases)
     env.model.table = env.table
     env.table.set_key(FAMILY_A, 1, word)
     await env.configure()

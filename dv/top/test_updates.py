@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, CTRL_SCRUB, CUR_GEN_LO, FILTER_MAP, OLDEST_GEN_LO,
-                      RING_CONSUMER, RING_PRODUCER, STATUS, finish, start)
+                      RING_CONSUMER, RING_ID, RING_PRODUCER, STATUS, finish, start)
 from dmsn_tables import (FLAG_COMMIT, FLAG_ROW_UNLINK, OP_DELETE, OP_INSERT, OP_NOP,
                          OP_REBUILD, OP_SWAP, Signature, Table, add_descriptor, descriptor)
 from test_command import (chain_signatures, check_map, embed, random_signatures,
@@ -225,7 +225,7 @@ async def case_pair_under_traffic(dut):
 async def reset_mid_ring(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 12)
     env = await start(dut, input_pause=0.2, output_pause=0.2, latency=(60, 200))
-    env.dram.latency_by_id[63] = 80
+    env.dram.latency_by_id[RING_ID] = 80
     signatures = random_signatures(48, rng, lengths=(4, 30))
     images = []
     for index, signature in enumerate(signatures):
@@ -266,7 +266,7 @@ async def reset_mid_ring(dut):
         raise AssertionError(f"after the reset {after} {values}, expected {want}")
 
     # The sweep cleared every row and filter; a fresh ring adds half of the records
-    env.table = Table(env.build, env.image, env.table.base)
+    env.table = Table(env.build, env.images, env.table.bases)
     env.model.table = env.table
     await env.configure()
     kept = signatures[::2]
