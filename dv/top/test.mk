@@ -248,3 +248,22 @@ top_parity_figures_large_TOP    := dmsn_top_large
 top_parity_figures_large_DIR    := dv/top
 top_parity_figures_large_MODULE := test_parity_figures_large
 top_parity_figures_large_FILES  := dv/top/large.f
+
+TESTS += top_channels_large
+top_channels_large_TOP    := dmsn_top_large
+top_channels_large_DIR    := dv/top
+top_channels_large_MODULE := test_channels_large
+top_channels_large_FILES  := dv/top/large.f
+top_channels_large_SEED   := 43
+
+TESTS += top_channel_figures_large
+top_channel_figures_large_TOP    := dmsn_top_large
+top_channel_figures_large_DIR    := dv/top
+top_channel_figures_large_MODULE := test_channel_figures_large
+top_channel_figures_large_FILES  := dv/top/large.f
+
+TESTS += top_channel_figures
+top_channel_figures_TOP    := dmsn_top_small
+top_channel_figures_DIR    := dv/top
+top_channel_figures_MODULE := test_channel_figures
+top_channel_figures_FILES  := dv/top/small.f
