@@ -5,7 +5,7 @@
 import collections
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import cache_bench
 from cache_bench import HIT_LATENCY, CacheBench
@@ -808,5 +808,33 @@ async def same_index_on_both_channels(dut):
         hits = bench.lookup([first, second])
         await wait_answers(bench, hits)
         assert all(result(bench, k)["latency"] == HIT_LATENCY for k in hits)
+    await drain(bench)
+    finish(bench)
+
+
+@cocotb.test()
+async def scrub_tag_stays_cleared(dut):
+    """A tag entry that the scrub finds failing is cleared once and stays
+    clear over later passes, and its record is read again at its next use."""
+    bench = await setup(dut, 22)
+    bench.scrub(False)
+    bench.arready_rate = 1.0
+    record = bench.channel_records(1 % cache_bench.CHANNELS, 1, 700)[0]
+    await wait_answers(bench, bench.lookup([record]))
+    set_index, way = bench.set_of(record), bench.way_of(record)
+    await ClockCycles(dut.clk, 8)
+    await FallingEdge(dut.clk)
+    bench.flip_tag(set_index, way, "tag", 1)
+    bench.scrub(True)
+    lines = cache_bench.CACHE_SETS * cache_bench.CACHE_WAYS
+    await ClockCycles(dut.clk, 6 * lines + 16)
+    assert bench.counts["tag_parity"] == 1, f"tag failures counted {bench.counts['tag_parity']}"
+    assert bench.tag_entry(set_index, way)[1] == 0, "failing way left valid"
+    assert bench.entry_even(set_index, way), "cleared entry fails parity"
+    reads = len(reads_of(bench, record))
+    key = bench.lookup([record])
+    await wait_answers(bench, key)
+    assert result(bench, key[0])["latency"] > HIT_LATENCY, "cleared line hit"
+    assert len(reads_of(bench, record)) == reads + 1
     await drain(bench)
     finish(bench)
