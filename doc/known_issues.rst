@@ -110,10 +110,15 @@ Hold and reset timing                           Synthesis times setup at one cor
                                                 leave untimed until the clock tree is built, are
                                                 checked in layout alone
 Memory limit                                    Synthesis builds arrays of up to 8,192 bits
-                                                from flops, to keep the record cache's tag store
-                                                in flops. Another array of 4,097 to 8,192 bits
-                                                that does not use a RAM wrapper would also
-                                                become flops without stopping the run
+                                                from flops, to keep the record cache's tag
+                                                store in flops. The cache's waiting pool is
+                                                held to 32 entries beyond one a fill (160
+                                                entries of 49 bits, 7,840 bits, in the large
+                                                build) to stay below that size, where two a
+                                                fill would have made 256. Another array of
+                                                4,097 to 8,192 bits that does not use a RAM
+                                                wrapper would also become flops without
+                                                stopping the run
 Layout by unit                                  The layout build synthesizes to about 300,000
                                                 cells, so its 14 units are laid out apart and
                                                 the wiring between them and the reset
@@ -266,16 +271,12 @@ Rotation depth in the large build               The attack test rotates classes 
                                                 (``make test-top_rotation``,
                                                 ``make test-top_rotation_layout``,
                                                 ``make test-top_keys``)
-Stuck cache data bit                            A stuck bit in a cached line never ends in the
-                                                scan-error flag. Each lookup that hits the line
-                                                fails its check, invalidates the line and is
-                                                answered from a new fill, which installs the
-                                                record again, usually in the same way. Every
-                                                use of such a line therefore costs one DRAM
-                                                latency and one parity count, with correct
-                                                reports (``make test-top_parity_cache``,
-                                                case ``stuck_data_bit``). The retried lookup
-                                                always follows its own invalidation, so the
+Stuck cache data bit                            A way with a stuck data bit is retired at its
+                                                second failure after a refill, so it costs two
+                                                DRAM latencies and then none (``make
+                                                test-top_parity_cache``, case
+                                                ``stuck_data_bit``). The retried lookup always
+                                                follows its own invalidation, so the
                                                 second-failure path that sets the scan-error
                                                 flag cannot be reached from the ports. The
                                                 cache unit test reaches it with a backdoor
@@ -311,26 +312,21 @@ Filter scrub pass bound                         The specification derives the fu
                                                 74,304 small
                                                 (``make test-top_parity_figures_large``,
                                                 ``make test-top_parity_figures``)
-Record cache file size                          ``dmsn_cache.sv`` holds about 770 lines of
-                                                logic after the scrub, retry queue and report
-                                                moved to their own modules, above the house
-                                                limit of about 600. The miss table is the next
-                                                part to move, which needs the top checker's
-                                                bind paths changed
+Register file size                              ``dmsn_regs.sv`` holds about 750 lines after
+                                                the channel 1 base, CACHE_RETIRED and the
+                                                second counter window, above the house limit
+                                                of about 600 lines of logic. The record cache
+                                                was split into its fill tables
+                                                (``dmsn_cache_fills``), waiting lists
+                                                (``dmsn_cache_waits``) and way health
+                                                (``dmsn_cache_health``), and ``dmsn_cache.sv``
+                                                holds about 550 lines of logic
 Parity model liveness                           The Murphi model of the cache pipeline checks
                                                 safety with single-bit failures (one failing
                                                 word at a time, lane 0, two records) but not
                                                 liveness, because every run with liveness and
                                                 failures ran past five minutes (Damson-DPI
                                                 Formal Verification, Cache Parity Model)
-Hard-error reports unchecked by assertions      No checker property ties the three filter
-                                                hard errors (a set or a repair finding both
-                                                shadows failed, a word failing again right
-                                                after its repair) to FILTER_HARD, the log's
-                                                array and kind and its location. Only the
-                                                directed tests check them (``make
-                                                test-top_parity``, both_shadows_hard,
-                                                ``make test-bloom_parity``)
 Filter parity unit test on the layout build     ``dv/unit/bloom/test_bloom_parity.py`` names
                                                 filters 3 to 5 and read port 6, which the
                                                 layout build (3 filters, 4 ports) lacks, so it
@@ -339,18 +335,66 @@ Filter parity unit test on the layout build     ``dv/unit/bloom/test_bloom_parit
                                                 run only in the top-level key rotation, with
                                                 no bit flipped
                                                 (``make test-top_rotation_layout``)
-Cover points of resets in a repair              No cover point shows a reset landing during a
-                                                filter repair or a cache retry. The random
-                                                resets of ``make test-top_parity_random`` and
-                                                the swept resets of ``make test-top_parity``
-                                                (reset_at_repair_under_traffic) place them,
-                                                but coverage cannot count them
 Second fill against a failing hit               The model counterexamples of a second fill of
                                                 a record against a failing hit
                                                 (``NO_STALE_MARK``, ``RETRY_UNCOUNTED``) are
                                                 reproduced by cache unit tests only, which
                                                 drive the fill returns directly, and by no
                                                 top-level case
+Fill-rate margin                                With true matches spread over 16,384 records
+                                                and both channels at 250 cycles, the large
+                                                build fills 0.432 records a cycle against 0.4,
+                                                and 0.241 against 0.2 with every record in one
+                                                channel. The tracker limits the first figure
+                                                (125 of 128 entries busy on average), so a
+                                                longer candidate life, such as an overflow
+                                                step, lowers it below the target (``make
+                                                test-top_channel_figures_large``)
+Wait-list room check                            The lookup stage counts every new lane against
+                                                the wait lists of both channels, because the
+                                                channel bits of new lookups are not decoded
+                                                before the ready to the tracker. With one
+                                                channel's list within two entries of its cap,
+                                                new lookups of the other channel wait too, so
+                                                the cap of 32 acts as 28 to 30
+Stalled channel and the cap                     With one channel's AR held low, the other
+                                                channel goes on until the tracker, the reorder
+                                                buffer or the stalled channel's wait list is
+                                                full. At the seeds run (``make
+                                                test-top_channels_large``,
+                                                address_held_on_one_channel) the tracker
+                                                filled first, after about 400 cycles, and the
+                                                stalled channel's list never reached its cap
+                                                at seed 43
+Second read port in layout                      ``make pnr`` lays out ``dmsn_axi_read`` with
+                                                its default parameters, the channel 0 form
+                                                with the ring path. The channel 1 form differs
+                                                only by its parameters (no ring path, six ID
+                                                bits) and is not laid out apart
+Channel compare mutant                          The model switch that compares a lookup with
+                                                the other channel's fill table ends in a
+                                                counterexample in the model, where a fill
+                                                entry holds the index within the channel. In
+                                                the RTL each fill entry holds the whole record
+                                                index, so the same fault changes nothing and
+                                                no test can detect it (Damson-DPI Formal
+                                                Verification, Two-Channel Model)
+Two-channel model size                          The two-channel Murphi model checks safety
+                                                with three records but liveness only with
+                                                record 0 written, one fill entry a channel and
+                                                no parity failures, because larger runs passed
+                                                five minutes. Its retried lookups may park,
+                                                where the RTL's retry waits for a free fill
+                                                entry and never parks (Damson-DPI Formal
+                                                Verification, Two-Channel Model)
+Latency with unequal channels                   With channel 0 at 100 cycles and channel 1 at
+                                                400, the latency with misses is judged against
+                                                48 cycles plus two latencies of the slower
+                                                channel, because output is in order and a
+                                                packet that needs only the faster channel
+                                                waits behind older packets that need the
+                                                slower one (``make
+                                                test-top_channel_figures_large``)
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided
