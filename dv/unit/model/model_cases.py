@@ -8,7 +8,7 @@ from dmsn_tables import (SMALL, DramImage, Signature, Table, fold, key_placement
 
 
 def setup(signatures, chain_limit=4):
-    table = Table(SMALL, DramImage())
+    table = Table(SMALL, [DramImage()])
     for signature in signatures:
         table.add(signature)
     return table, Model(SMALL, table, chain_limit)
@@ -136,11 +136,11 @@ def case_groups_offset_depth():
 
 def case_dram_error_and_malformed():
     table, model = setup([Signature(1, b"hello"), Signature(2, b"world")])
-    table.dram.add_error(table.record_address(0), 128)
+    table.add_record_error(0)
     packet = model.accept(beats_of(b"hello world"))
     assert packet.scan_error and ends(packet) == [(2, 10)]
-    table.dram.clear_errors()
-    table.dram.write(table.record_address(1) + 18, bytes([70]))
+    table.images[0].clear_errors()
+    table.write_record_bytes(1, 18, bytes([70]))
     packet = model.accept(beats_of(b"world"))
     assert packet.scan_error and ends(packet) == []
 
