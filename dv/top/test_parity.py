@@ -844,13 +844,16 @@ async def filter_and_cache_events_together(dut):
     dut._log.info(f"filter {physical} segment {segment} word {word} bit {bit} in every read "
                   f"copy, cache line {line} bit {data_bit}")
 
-    # The cached record's packet sits inside a stream that probes the word
+    # The cached record's packet goes first, into an empty block, and goes on
+    # with beats that all probe the word, so that no charge withholds input
+    # and the line's failing hit meets a failing probe
     env.saturate = True
     first = env.packets_sent
-    beats = send_every_lane(env, target, 3)
     holder = next_number(env)
-    env.send(env.traffic.beats(b"." + cached.data + b"."))
-    beats += 1
+    probing = b"".join(every_lane(env, target.data, number % 3) for number in range(6))
+    packet = env.traffic.beats(b"." + cached.data + b"." + probing)
+    env.send(packet)
+    beats = len(packet)
     beats += send_every_lane(env, target, 8)
     await env.drain()
     env.saturate = False
