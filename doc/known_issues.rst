@@ -203,19 +203,20 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     ``make ci`` ran in 42 minutes in a clean clone
-                                                on 8 cores, against the half-hour aim: lint
-                                                and elab under a minute, mutants beside formal
-                                                6 minutes, coverage 36 minutes. Coverage is
+Continuous integration time                     ``make ci`` ran in 43 minutes in a clean clone
+                                                of release 1.5 on 8 cores, beside a layout
+                                                run, against the half-hour aim: lint and elab
+                                                about a minute, mutants beside formal 9
+                                                minutes, coverage 33 minutes. Coverage is
                                                 bound by the Verilator models, which spend
                                                 about 2 ms a cycle with coverage and
-                                                assertions on (about 70% of a top-level
-                                                test's time). A profile of the Python
-                                                testbench found about 9% to gain on the
+                                                assertions on. The two-channel tests added
+                                                about 20 minutes of test time, of which the
+                                                fill-rate figures take most. A profile of the
+                                                Python testbench found about 9% to gain on the
                                                 saturated figure runs, which was not applied.
-                                                The longest test, ``top_parity_figures_large``,
-                                                took 18 minutes. On a 2-core machine the run
-                                                would take about three hours
+                                                On a 2-core machine the run would take about
+                                                three hours
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then
                                                 scanned without carry across the loss. The
@@ -271,10 +272,12 @@ Rotation depth in the large build               The attack test rotates classes 
                                                 (``make test-top_rotation``,
                                                 ``make test-top_rotation_layout``,
                                                 ``make test-top_keys``)
-Stuck cache data bit                            A way with a stuck data bit is retired at its
-                                                second failure after a refill, so it costs two
-                                                DRAM latencies and then none (``make
-                                                test-top_parity_cache``, case
+Stuck cache data bit                            A way with a stuck data bit is retired when
+                                                data refilled into it fails again. In the
+                                                stuck-bit case the way was retired after four
+                                                data failures, found by lookups and scrub
+                                                reads, and every report was exact before and
+                                                after (``make test-top_parity_cache``, case
                                                 ``stuck_data_bit``). The retried lookup always
                                                 follows its own invalidation, so the
                                                 second-failure path that sets the scan-error
@@ -395,6 +398,27 @@ Latency with unequal channels                   With channel 0 at 100 cycles and
                                                 waits behind older packets that need the
                                                 slower one (``make
                                                 test-top_channel_figures_large``)
+Channel index in the one-channel build          Synthesis of the small build warns that the
+                                                record cache reads its per-channel landing
+                                                data and wait-list heads with a one-bit
+                                                channel index over arrays of one entry. The
+                                                index is tied to zero in that build, so no
+                                                read passes the end, but the index width was
+                                                not narrowed to silence the warning (``make
+                                                elab``)
+Tag flips in two-channel builds                 The top-level tag-flip cases of the parity
+                                                tests run on the small build only, because the
+                                                testbench does not model the tag layout of the
+                                                two-channel builds, whose tag keeps the
+                                                channel bit. The cache unit tests flip tags in
+                                                all three builds (``make
+                                                test-cache_parity_layout``, ``make
+                                                test-cache_parity_large``)
+Retirement counter at the end of a test         The testbench compares the DRAM read, beat and
+                                                error counters of both channels with its DRAM
+                                                models at the end of every top-level test, but
+                                                not the CACHE_RETIRED counter, which only the
+                                                stuck-bit case and the cache unit tests check
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided

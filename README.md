@@ -10,19 +10,19 @@ when segments arrive out of order, and signatures are added and deleted
 without a pause through generation-numbered updates. The filter hashes are keyed by a secret key that the host replaces
 while traffic runs, so payload cannot be built to collide with loaded keys.
 
-This is release 1.4 of the block, and its VERSION register reads 0x0104.
+This is release 1.5 of the block, and its VERSION register reads 0x0105.
 
 ## Block diagram
 
 ```
- s_axis --> ingress --> window --> hash --> bloom --> collector --> tracker --> cache --> AXI read --> m_axi
-  (payload) | flow ctx                       ^          |            | bucket     |   record fills
-            | ^   |                          |          |            | table      v
-            | |   v held segments            |          |            |            |
-            | reassembly buffer              |          |            |            |
-            v                                |          |            +------> compare <-- history
-         history ------------------------> release <---+  reorder writes            window reads
-                                              |
+ s_axis --> ingress --> window --> hash --> bloom --> collector --> tracker --> cache --+--> AXI read 0 --> m_axi
+  (payload) | flow ctx                       ^          |            | bucket     |      |    (even records,
+            | ^   |                          |          |            | table      |      |     ring reads)
+            | |   v held segments            |          |            |            |      +--> AXI read 1 --> m_axi1
+            | reassembly buffer              |          |            |            |           (odd records)
+            v                                |          |            |            v
+         history ------------------------> release <---+            +------> compare <-- history
+                                              |           reorder writes                 window reads
  m_axis <---- payload, then report ----------+        command engine (ring reads, filter and
                                                         bucket updates)   registers (s_axil, irq)
 ```
@@ -41,6 +41,12 @@ This is release 1.4 of the block, and its VERSION register reads 0x0104.
   in one DRAM round.
 - A 4-way record cache with two lookups per cycle, a merging miss table and
   out-of-order fills, and two comparator lanes.
+- Two interleaved DRAM channels in the large build (one in the small build).
+  Bit 0 of the record index picks the channel, each channel has its own
+  read-only AXI4 master, table base, 64 fills in flight and landing buffer,
+  and a miss on a channel whose fills are all in use waits on that channel's
+  wait list while hits and the other channel go on. Descriptor ring reads
+  share channel 0 in turn with its fills.
 - Exact or case-insensitive comparison with offset, depth, rule-group,
   carried-byte and generation checks.
 - Flow contexts carry 63 bytes across segments. Sequence gaps scan without
@@ -77,18 +83,19 @@ This is release 1.4 of the block, and its VERSION register reads 0x0104.
   that fails reads as set, so no match is lost, and the scrub, which reads
   every word in idle read cycles, writes it again from a passing shadow. A
   cached line that fails is invalidated and its lookup answered from a new
-  fill. Sets read both shadows, so an ADD keeps its 32-cycle bound, and a set
-  that finds both failed fails its descriptor. A parity log, seven counters
+  fill. A cache way whose data fails again after a refill is retired until
+  reset and shown in CACHE_RETIRED. Sets read both shadows, so an ADD keeps
+  its 32-cycle bound, and a set that finds both failed fails its descriptor. A parity log, seven counters
   and two interrupt causes report the errors, and CTRL.SCRUB_ENABLE turns the
   scrubs off.
 
 ## Builds
 
-| Build  | Bytes per beat | Flows | Tracker entries | Cached records | File list          | Top               |
-|--------|----------------|-------|-----------------|----------------|--------------------|-------------------|
-| large  | 32             | 4,096 | 128             | 1,024          | rtl/dmsn_large.f   | dmsn_top_large    |
-| small  | 8              | 1,024 | 32              | 256            | rtl/dmsn_small.f   | dmsn_top_small    |
-| layout | 4              | 16    | 8               | 16             | rtl/dmsn_layout.f  | dmsn_top_layout   |
+| Build  | Bytes per beat | Flows | Tracker entries | Cached records | DRAM channels x fills | File list          | Top               |
+|--------|----------------|-------|-----------------|----------------|-----------------------|--------------------|-------------------|
+| large  | 32             | 4,096 | 128             | 1,024          | 2 x 64                | rtl/dmsn_large.f   | dmsn_top_large    |
+| small  | 8              | 1,024 | 32              | 256            | 1 x 16                | rtl/dmsn_small.f   | dmsn_top_small    |
+| layout | 4              | 16    | 8               | 16             | 2 x 4                 | rtl/dmsn_layout.f  | dmsn_top_layout   |
 
 The layout build is a reduced size of the same RTL for place-and-route
 trials. It still synthesizes to about 300,000 cells, so `make pnr` lays it
@@ -119,12 +126,15 @@ scrub figures (`top_parity_figures_large`), and the all-hit latency
 workload at 20 seeds runs on both builds in packet and stream form
 (`top_rate_match`, `top_rate_match_stream`, `top_rate_match_large`,
 `top_rate_match_stream_large`), with both scrubs on as after reset. The layout build runs a key
-rotation of both its classes (`top_rotation_layout`). The
+rotation of both its classes (`top_rotation_layout`). The two DRAM channels
+have directed cases of their own (`top_channels_large`) and the fill-rate and
+miss-latency figures (`top_channel_figures_large`, `top_channel_figures`),
+and every large and layout test reads records from both channels. The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
-`make ci` took 42 minutes in a clean clone on 8 cores (lint and elab under 1,
-mutants and formal 6, coverage 36), against an aim of half an hour (see the
-known issues).
+`make ci` took 43 minutes in a clean clone of this release on 8 cores (lint
+and elab about 1, mutants and formal 9, coverage 33), beside a layout run,
+against an aim of half an hour (see the known issues).
 
 | Target       | What it does                                                           |
 |--------------|------------------------------------------------------------------------|
@@ -148,8 +158,12 @@ The tools that run each step, with their versions, are listed in
 
 Every figure below was measured by the test named beside it, whose make
 target runs it on the simulator. The test figures are from the coverage run
-of `make ci` in a clean clone of this release (the same tests on Verilator),
-in which every test passed. Targets are those of the requirements.
+of `make ci` in a clean clone of this release (the same tests on Verilator).
+In that run every test passed except the reference model's self-check, whose
+table set-up had not followed the table's new per-channel images, and one
+cover point of the top-level checker was not hit (see the coverage row). Both
+were corrected after the run, and only documents changed after that.
+Targets are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -163,7 +177,7 @@ in which every test passed. Targets are those of the requirements.
 | Beats accepted at line rate, random keys in both banks, small / large | >= 98% | 98.57% / 98.45% | `make test-top_keys` (line_rate_random_keys), `make test-top_line_rate_keys_large` |
 | Collision payload of classes 12 and 16 under the known key: candidates per beat, beats accepted | port throttled | 2.83, 35.29% | `make test-top_attack_large` (collision_attack) |
 | Same payload after rotation to a random key | >= 98%, normal candidate rate | 0.54, 99.10% | `make test-top_attack_large` (collision_attack) |
-| Suffix-replay payload under a random key (listed weakness) | measured | 29.7, 3.09% | `make test-top_attack_large` (suffix_replay) |
+| Suffix-replay payload under a random key (listed weakness) | measured | 29.9, 3.05% | `make test-top_attack_large` (suffix_replay) |
 | Latency, all records cached, small / large | <= 48 cycles | 44 / 43 | `make test-top_figures`, `make test-top_figures_large` |
 | Same workload at 20 seeds, packet and stream form, both scrubs on and passing, worst packet, small / large | <= 48 cycles | 47 / 48 | `make test-top_rate_match`, `make test-top_rate_match_stream`, `make test-top_rate_match_large`, `make test-top_rate_match_stream_large` (latency_sweep) |
 | Same workload, the seed that missed in release 1.2, reassembly on, small / large | <= 48 cycles | 44 / 45 | `make test-top_reassembly_figures`, `make test-top_reassembly_figures_large` (latency_hit) |
@@ -175,38 +189,43 @@ in which every test passed. Targets are those of the requirements.
 | Same, 1% / 5% of segments swapped with their neighbour, small build | recorded | 97.05% / 93.98% (1.46% / 4.79% of beats held) | `make test-top_reassembly_figures` |
 | Same, large build | recorded | 97.63% / 95.31% (0.36% / 2.86% of beats held) | `make test-top_reassembly_figures_reordered_large` |
 | Latency with misses, DRAM at 250 cycles, small / large | <= 548 cycles | 306 / 304 | `make test-top_figures`, `make test-top_figures_large` |
+| Records filled per cycle, true matches spread over 16,384 records, both channels at 250 cycles, large build | >= 0.4 | 0.432 (125 of 128 tracker entries busy, 58 fills in flight a channel, 1,056 lookups parked) | `make test-top_channel_figures_large` (fill_rate_both_channels) |
+| Same, every record in channel 0 | >= 0.2 | 0.241 (64 fills in flight, 31 of 32 wait-list entries in use on average) | `make test-top_channel_figures_large` (fill_rate_one_channel) |
+| Latency with misses, channels at 250 / 250 and at 100 / 400 cycles, large build | <= 548 / 848 cycles | 304 / 454 | `make test-top_channel_figures_large` (latency_miss_both_250, latency_miss_100_400) |
+| Latency with misses, DRAM at 100 / 400 cycles, small build | <= 248 / 848 cycles | 156 / 456 | `make test-top_channel_figures` (latency_miss_100, latency_miss_400) |
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
-| Engine cycles per ADD, including the wait for its sets to report; right after a REBUILD; to the class under rebuild | <= 32 | 20 max, 16.5 mean; 17 max; 19 max | `make test-add_cost` |
-| Filter scrub pass at line rate, small / large | measured | 37,044 / 16,356 cycles (one whole pass each) | `make test-top_parity_figures`, `make test-top_parity_figures_large` (line_rate_scrub) |
+| Engine cycles per ADD, including the wait for its sets to report; right after a REBUILD; to the class under rebuild | <= 32 | 20 max, 16.5 mean; 17 max; 18 max | `make test-add_cost` |
+| Filter scrub pass at line rate, small / large | measured | 37,044 / 16,548 cycles (one whole pass each) | `make test-top_parity_figures`, `make test-top_parity_figures_large` (line_rate_scrub) |
 | Filter scrub pass, 9,216-byte packets back to back, small / large | <= 147,968 / 37,376 cycles (specification bound) | 74,304 / 36,992 cycles | `make test-top_parity_figures`, `make test-top_parity_figures_large` (filter_scrub_full_load) |
 | Cache scrub pass, no lookups / light load, small | 256 cycles | 256 / 256 mean, 264 max | `make test-top_parity_figures` (cache_scrub_passes) |
-| Same, large | 1,024 cycles | 1,024 / 1,023 mean, 1,032 max | `make test-top_parity_figures_large` (cache_scrub_passes) |
+| Same, large | 1,024 cycles | 1,024 / 1,025 mean, 1,032 max | `make test-top_parity_figures_large` (cache_scrub_passes) |
 | Beats accepted at line rate, scrub on, small / large | >= 98% | 98.35% / 98.43% | `make test-top_parity_figures`, `make test-top_parity_figures_large` (line_rate_scrub) |
 | Candidates retired per cycle, every position a match, scrub on, small / large | >= 1 | 1.000 / 1.000 | `make test-top_parity_figures`, `make test-top_parity_figures_large` (adversarial_scrub) |
 | Extra candidates from one filter word failing in every copy, about 70 KB of payload, small / large | measured | +1 / +1 (model +1) | `make test-top_parity_figures`, `make test-top_parity_figures_large` (bad_word_candidates) |
 | ADD cost with shadow A or B of its word failing, descriptor read to interrupt, small / large | <= 32 engine cycles | 23 / 23 (23 without the failure) | `make test-top_parity_figures`, `make test-top_parity_figures_large` (add_cost_failed_shadow) |
+| Stuck data bit in a cached line: data failures until its way is retired, ways retired, reports | retired, exact | 4 data failures, 1 way retired (CACHE_RETIRED 0x00010054), 240 reports exact, none after | `make test-top_parity_cache` (stuck_data_bit) |
 | Engine cycles of an ADD after a flipped shadow word | <= 32 | 14 | `make test-top_parity` (shadow_flip_add_cost) |
 | Latency of a packet whose cached record fails data parity, DRAM at 200 cycles, other reads hit / one miss | <= 448 / 648 cycles | 257 / 258 | `make test-top_parity_cache` (data_flip_refetch, refetch_with_misses_latency) |
-| Filter array macro area, large build (register files of the filters) | at most a quarter above release 1.3 | 687,638 um2 against 556,174, +23.6% | `make synth` |
 | Line and branch coverage | >= 90% | 99.5% / 99.5% | `make coverage` |
-| Cover points of the test plan hit | all | 177 of 177 | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 71 rows: 60 killed, 9 equivalent, 2 waived | `make mutants` |
+| Cover points of the test plan hit | all | 199 of 200 in the `make ci` run; the one missed (`parity_events_in_one_cycle`) was hit by its case, changed to meet it surely, in a coverage run of that case alone | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 78 rows: 64 killed, 12 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Filter scrub: every word visited within 5 idle cycles a word, no set or repair writes data of a failed word | proved | visit bound proved at 4 words a segment (pdr) and at 8 (k-induction with two invariants), on the scrub harness and on a harness around the filter array itself, until a check fails or the scrub pauses; sources and written parity proved by induction at depth 4; 13 covers reached, among them a full pass and a pass after a pause | `make formal` |
+| Record cache fills: every fill request goes to its record's channel, no fill ID of a channel in use twice | proved | both proved at the layout size (two channels, four fills a channel), the first by pdr and the second by k-induction at depth 2 with four harness invariants; 5 covers reached | `make formal` |
 | Reassembly buffer properties (ownership, counts, order, reserve) | proved | 12 safety properties bounded at 22 to 30 cycles from reset, not proved for every depth (two induction attempts did not close, see the known issues); 9 covers reached | `make formal` |
 | Update protocol and key rotation models | no error | no error (5.2 and 4.0 million states), release 1.2 run, not rerun for this release | `make model` |
-| Cache pipeline model, one and two ways, and with single-bit parity failures | no error | no error (79,358, 146,459 and 472,290 states); each of its 5 parity switches ends in a counterexample | `make model` |
+| Cache pipeline model, one and two ways, and with single-bit parity failures | no error | no error (44,800, 59,271 and 78,758 states) | `make model` |
+| Cache pipeline model with two channels: safety with three records, liveness with one, and a stalled channel 0 | no error | no error (397,344, 74,923 and 149,846 states); each of its 10 switches ends in a counterexample | `make model` |
 | Reassembly hold pipeline model, withhold 2 and 3, two hole entries, rerun with this release's spacing | no error | no error (0.39, 0.28 and 0.93 million states); each of its 7 switches ends in a counterexample | `make model` |
-| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +39 / +10 ps | `make synth` |
-| Layout build, the four units changed in this release laid out: standard cells, macros, area with macros | none set | 166,054 cells, 26 macros, 29,655 um2 | `make pnr LAYOUT_UNITS="regs command cache bloom"` |
-| Nets routed, nets left open | every net routed | 170,392 routed, 0 open | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +9 / +2 ps | `make synth` |
+| Layout build, the three units changed in this release laid out: standard cells, macros, area with macros | none set | 102,083 cells, 26 macros, 20,968 um2 | `make pnr LAYOUT_UNITS="cache axi_read regs"` |
+| Nets routed, nets left open | every net routed | 105,529 routed, 0 open | `make pnr` |
 | Router DRC violations | 0 | 0 | `make pnr` |
-| Worst setup slack at 400 MHz, WC / BC | >= 0 | 859.7 / 1232.0 ps | `make pnr` |
-| Worst hold slack, WC / BC | >= 0 | 38.8 / 22.5 ps | `make pnr` |
-| Worst reset recovery slack, WC / BC | >= 0 | 1282.9 / 1669.2 ps | `make pnr` |
-| Worst reset removal slack, WC / BC | >= 0 | 71.8 / 40.2 ps | `make pnr` |
-| Routed units proved equal to their RTL | every unit, exit 0 | 4 of 4 | `make pnr` |
-| Register block laid out again after its last change: nets routed and open, DRC, setup WC / BC, hold WC / BC, recovery and removal WC, equivalence | as above | 36,933 routed, 0 open, 0 DRC, 1030.1 / 1549.1 ps, 69.1 / 28.2 ps, 1216.0 and 92.4 ps, equal | `make pnr LAYOUT_UNITS=regs` |
+| Worst setup slack at 400 MHz, WC / BC | >= 0 | 779.6 / 1246.4 ps | `make pnr` |
+| Worst hold slack, WC / BC | >= 0 | 16.7 / 22.4 ps | `make pnr` |
+| Worst reset recovery slack, WC / BC | >= 0 | 1187.7 / 1622.3 ps | `make pnr` |
+| Worst reset removal slack, WC / BC | >= 0 | 31.7 / 36.3 ps | `make pnr` |
+| Routed units proved equal to their RTL | every unit, exit 0 | 3 of 3 | `make pnr` |
 | Directed scan on the synthesized netlist, reports checked | pass | pass | `make gate` (run by `make pnr`) |
 | Control outputs known after reset from X, synthesized netlist | every one | every one in each of the 200 cycles after reset | `make gate` (run by `make pnr`) |
 
@@ -219,30 +238,30 @@ macros.
 
 | Build  | Cells     | Standard-cell area (um2) | Flops   | fakeregfile_64x64 | fakeregfile_128x64 | fakeram7_256x32 | Worst slack (ps) | Make target |
 |--------|-----------|--------------------------|---------|-------------------|--------------------|-----------------|------------------|-------------|
-| large  | 1,201,270 | 172,253                  | 159,317 | 2,381             | 2,448              | 0               | +39              | `make synth` |
-| small  | 477,880   | 69,479                   | 76,518  | 1,226             | 720                | 0               | +10              | `make synth` |
-| layout | 299,421   | 46,431                   | 78,166  | 62                | 0                  | 0               | +88              | `make synth-layout` (run by `make pnr`) |
+| large  | 1,309,554 | 186,749                  | 177,938 | 2,393             | 2,448              | 0               | +9               | `make synth` |
+| small  | 487,043   | 70,765                   | 78,124  | 1,226             | 720                | 0               | +2               | `make synth` |
+| layout | 325,080   | 49,929                   | 84,157  | 62                | 0                  | 0               | +4               | `make synth-layout` (run by `make pnr`) |
 
-Against release 1.3 every filter segment moved from 64 x 64 register files to
-one 128 x 64 register file per read port and shadow, holding 128 words of 32
-data bits and parity, and gained a second shadow, so the filter macro area
-of the large build grew by 23.6%. The record cache's data RAM gained a column
-of macros for its parity bits (32 more 64 x 64 in the large build). Flops
-grew by under 2% in every build. The worst paths of the large and small
-builds lie inside ingress, and the layout build's inside the record cache.
+Against release 1.4 the large build gained the second fill table, landing
+buffer and wait list of the record cache, the second AXI read port and the
+suspect, refilled and retired bits of every cache way: 18,600 flops (+11.7%),
+14,500 um2 of standard cells (+8.4%) and 12 more 64 x 64 register files for
+channel 1's landing buffer. The small build has one channel and grew by 2%
+in flops, for the way bits and the wait list. The worst paths of the large
+build lie inside the record cache, and those of the small build inside
+ingress.
 
-The four units whose RTL changed in this release (registers, command engine,
-record cache and filter array) were laid out again in one call of
-`make pnr` with `LAYOUT_UNITS` set, and the figures above are theirs. The
-register block then gained the register that holds both scrubs off until
-INIT_DONE, so it was laid out once more on its own with the gate-level checks,
-and its row above gives that run. The four-unit figures include the register
-block as it was before that change. The
-other ten units are unchanged since release 1.3 or 1.2 and were not laid out
-again, so their figures stand as those releases measured them (every net
-routed, no DRC violation, slack met at both corners, proved equal). The
-gate-level checks ran on the synthesized netlist of the whole layout build of
-this release. The worst setup slack of the layout is in the command engine.
+The three units whose RTL changed in this release (record cache, AXI read
+port and registers) were laid out in `make pnr` with `LAYOUT_UNITS` set, and
+the figures above are theirs. The AXI read port is laid out in its channel 0
+form, with the ring path. The record cache was laid out once more on its own
+after the fix that counts a retired way once, and its figures are from that
+run. The other eleven units are unchanged since release 1.4, 1.3 or 1.2 and
+were not laid out again, so their figures stand as those releases measured
+them (every net routed, no DRC violation, slack met at both corners, proved
+equal). The gate-level checks ran on the synthesized netlist of the whole
+layout build of the final sources. The worst setup slack of the three units
+is in the record cache.
 
 The known issues and weaknesses are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
