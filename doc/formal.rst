@@ -974,8 +974,8 @@ The liveness properties are reachability from every state, so a channel may
 delay its beats without bound but is not allowed to withhold them forever,
 except in the stall run. A copy of the stall run whose property names the
 lookups of channel 0 instead fails it after the full search (149,846
-states, 104 s), so the property is evaluated. The model's author had to decide the following
-points, which the design sheet leaves open.
+states, 104 s), so the property is evaluated. The model decides the
+following points, which the microarchitecture does not state.
 
 1. Re-entry is a level condition (a free entry not claimed by a re-entry in
    s1) rather than an event at the free. An event taken while replays hold s0
