@@ -4,9 +4,10 @@
 
 # The layout build is laid out unit by unit, because it synthesizes to over
 # 250,000 cells. Units run one after another, the largest last.
-LAYOUT_UNITS    ?= window axi_read hash collector reassembly regs command ingress \
-                   compare release tracker cache bloom history
+LAYOUT_UNITS    ?= window axi_read axi_read1 hash collector reassembly regs command \
+                   ingress compare release tracker cache bloom history
 LAYOUT_CONFIG   := syn/layout/config.mk
+LAYOUT_TOPS     := syn/layout/units.mk
 LAYOUT_REPORT   := syn/layout/layout_report.py
 LAYOUT_CORES    ?= 4
 LAYOUT_EXE      := $(shell command -v laypnr)
@@ -22,6 +23,11 @@ FLOW_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 # Gate-level simulation with the cell models' timing left out
 SIM_PLAIN       := poppy sim --timescale 1ns/1ps
 SIM_GATE_OPTIONS := -nospecify
+
+# Top module and parameters of a unit
+include $(LAYOUT_TOPS)
+unit_top        = $(or $(LAYOUT_TOP_$(1)),dmsn_$(1))
+unit_parameters = $(LAYOUT_PARAMETERS_$(1))
 
 .PHONY: pnr pnr-report
 pnr:
@@ -48,18 +54,18 @@ pnr-%: export DMSN_RESET_SYNCHRONIZED := 1
 pnr-%:
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base
-	SYNTH_THREADS=$(SYNTH_THREADS) gatesyn $(SYNTH_SCRIPT) dmsn_$* rtl/dmsn_layout.f \
-	  $(SYNTH_SDC) $(PNR_DIR)/$*/synth > $(PNR_DIR)/$*/synth.log 2>&1 \
+	SYNTH_THREADS=$(SYNTH_THREADS) gatesyn $(SYNTH_SCRIPT) $(call unit_top,$*) rtl/dmsn_layout.f \
+	  $(SYNTH_SDC) $(PNR_DIR)/$*/synth $(call unit_parameters,$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/$*/synth.log; exit 1; }
-	cp $(PNR_DIR)/$*/synth/dmsn_$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
+	cp $(PNR_DIR)/$*/synth/$(call unit_top,$*).v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
 	cp $(SYNTH_SDC) $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
 	$(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
 	  -o $(abspath $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v) \
 	  -o $(abspath $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
 	  OPENROAD_EXE=$(LAYOUT_EXE) \
-	  NUM_CORES=$(LAYOUT_CORES) LAYOUT_UNIT=$* LAYOUT_TOP=dmsn_$* \
-	  LAYOUT_NETLIST=$(abspath $(PNR_DIR)/$*/synth/dmsn_$*.v) \
+	  NUM_CORES=$(LAYOUT_CORES) LAYOUT_UNIT=$* LAYOUT_TOP=$(call unit_top,$*) \
+	  LAYOUT_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(call unit_top,$*).v) \
 	  LAYOUT_SDC=$(abspath $(SYNTH_SDC)) finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 	$(MAKE) --no-print-directory eqcheck-$*
@@ -80,15 +86,16 @@ EQ_LIB_LIST     := $(subst $(space),$(comma)$(space),$(foreach lib,$(EQ_LIBS),'$
 eqcheck-%:
 	@rm -rf $(PNR_DIR)/$*/eq
 	@mkdir -p $(PNR_DIR)/$*/eq/in
-	gatesyn ref --top dmsn_$* --empty-blackboxes -D DMSN_MACROS \
+	gatesyn ref --top $(call unit_top,$*) $(addprefix -G ,$(call unit_parameters,$*)) \
+	  --empty-blackboxes -D DMSN_MACROS \
 	  -o $(PNR_DIR)/$*/eq/in/ref.v -F rtl/dmsn_layout.f syn/asap7_macros.sv \
 	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
 	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: 'dmsn_$*'"; \
-	   echo "verilog_design2_top: 'dmsn_$*'"; \
+	   echo "verilog_design1_top: '$(call unit_top,$*)'"; \
+	   echo "verilog_design2_top: '$(call unit_top,$*)'"; \
 	   echo "liberty_files: [$(EQ_LIB_LIST)]"; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \

@@ -2,11 +2,17 @@
 # synth.tcl : gatesyn synthesis of one build at the slow corner
 # ============================================================================
 
-# Run as: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR
-if {[llength $argv] != 4} {
-  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR"
+# Run as: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [NAME=VALUE ..]
+# where the last words set parameters of the top module
+if {[llength $argv] < 4} {
+  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR \[NAME=VALUE ..\]"
 }
-lassign $argv top file_list sdc_file out_dir
+set parameters [lassign $argv top file_list sdc_file out_dir]
+foreach parameter $parameters {
+  if {![regexp {^\w+=\S+$} $parameter]} {
+    error "parameter not of the form NAME=VALUE: $parameter"
+  }
+}
 file mkdir $out_dir
 
 # ----------------------------------------------------------------------------
@@ -96,6 +102,9 @@ set_reset_inputs rst_n
 set read_options [list -top $top]
 foreach name $defines {
   lappend read_options -define $name
+}
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
 }
 read_rtl {*}$read_options $sources
 
