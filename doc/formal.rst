@@ -830,9 +830,12 @@ s2 check            A hit whose data word fails reaches s2, where its result
 Repair queue        Entries in order, each an invalidation of the record and,
                     for a lookup, its retry. The head's invalidation goes
                     ahead of a command invalidation, and its retry enters on
-                    lane 0 once no command invalidation waits and the waiting
-                    pool and the record's wait list have room for it. New
-                    lookups wait while the queue holds an entry.
+                    lane 0 once no command invalidation waits, the waiting
+                    pool has room for it and its channel has more free fill
+                    entries than it has lanes in s1. The retry may then
+                    allocate past parked lookups, so it never parks.
+                    Re-entries and new lookups wait while the queue holds an
+                    entry.
 Parity invalidation The command invalidation path (tags cleared, fills of the
                     record marked stale) without the done pulse
 Scrub               A pointer over the ways of the set. In a cycle with no
@@ -858,6 +861,8 @@ Retry after the invalidation        A retried lookup never reads the line whose
                                     failure sent it back
 Retried lookup misses               A retried lookup never hits, so it is
                                     answered from a fill and retried once at most
+Retry finds its entry               A retried lookup that neither hits nor merges
+                                    always finds a free fill entry of its channel
 Repair queue never overflows        At most ``REPAIRS`` (3) entries
 A passing tag names its record      A valid way whose tag passes holds the data
                                     of the record its tag names
@@ -875,27 +880,32 @@ the scrub pointer is held, because a scrub read without a failure changes
 nothing.
 
 The table gives one run of each target with the verifier's default threads
-on the shared 8-core machine, next to other jobs (load average 9 to 15).
+on the shared 8-core machine, next to other jobs (load average 6 to 10).
 
 ========================== ============================== ========= ========
 Target                     Configuration                  States    Time (s)
 ========================== ============================== ========= ========
-``cache_pipeline``         ``FAULTS`` 0, with liveness    44,800    15
-``cache_pipeline_ways2``   As above with 2 ways           59,271    20
-``cache_parity``           Parity configuration           78,758    9
-``cache_channels``         Two channels, no liveness      397,344   117
-``cache_channels_live``    Two channels, record 0         74,923    88
+``cache_pipeline``         ``FAULTS`` 0, with liveness    41,468    10
+``cache_pipeline_ways2``   As above with 2 ways           59,859    16
+``cache_parity``           Parity configuration           63,134    5
+``cache_channels``         Two channels, records 0 and 1  453,797   78
+                           written, no liveness
+``cache_channels_live``    Two channels, record 0         88,666    50
                            written, with liveness
-``cache_channels_stall``   As above with a stalled        149,846   57
-                           channel 0
+``cache_channels_pair``    Two channels of one record     145,916   50
+                           each, both written, with
+                           liveness
+``cache_channels_stall``   As ``cache_channels_live``     177,332   85
+                           with a stalled channel 0
 ========================== ============================== ========= ========
 
 Two-Channel Model
 -----------------
 
-With ``CHANNELS`` 2 the model holds records 0 and 2 on channel 0 and
-record 1 on channel 1, all in the one set, so that two records collide on
-channel 0 and each channel has a fill in flight. Each channel has one fill
+With ``CHANNELS`` 2 and three records the model holds records 0 and 2 on
+channel 0 and record 1 on channel 1, all in the one set, so that two records
+collide on channel 0 and each channel has a fill in flight. With two records
+(``cache_channels_pair``) each channel holds one. Each channel has one fill
 entry (fill ID 0) and a wait list of two, and the waiting pool holds three
 entries for the three lookup identities. A fill entry keeps the record's
 index within its channel, as the RTL's tag does, so a compare against the
@@ -906,12 +916,13 @@ of the fill path that the model steps cycle by cycle.
 Part                Behaviour
 =================== ==========================================================
 Merge               In s1, against the lane's own channel's entries only.
-                    An entry is mergeable while valid, not stale and its
-                    replay not yet taken. Lane 1 joins lane 0's new fill when
-                    both miss on one record.
+                    An entry is mergeable while valid, not stale, not failed
+                    and its replay not yet taken. Lane 1 joins lane 0's new
+                    fill when both miss on one record.
 Allocation          A miss with no merge takes a free entry of its channel
                     while that channel's wait list is empty, or always when
-                    it re-enters from the wait list. Lane 0 allocates first.
+                    it re-enters from the wait list or is a retry. Lane 0
+                    allocates first.
 Wait list           Otherwise the lookup parks at the tail of its channel's
                     list. Both lanes may park in one cycle.
 Cap                 A new pair is taken only while the pool has room for the
@@ -919,9 +930,10 @@ Cap                 A new pair is taken only while the pool has room for the
                     count plus its lanes in s1 plus its new lanes is at most
                     the list size
 Re-entry            The head re-enters on lane 0 while its channel has a free
-                    entry that no re-entry in s1 has claimed, in the s0 order
-                    replay, parity invalidation, command invalidation, retry,
-                    re-entry, new pair. The channels take turns.
+                    entry that no re-entry or retry in s1 has claimed and no
+                    repair entry is queued, in the s0 order replay, parity
+                    invalidation, command invalidation, retry, re-entry, new
+                    pair. The channels take turns.
 Completion queue    Last beats of both channels, channel 0 first when both
                     arrive in one cycle. The single replay port takes its
                     head when no walk runs.
@@ -934,7 +946,8 @@ Merge forwarding    A lookup that merges in s1 in the cycle the fill's replay
 Stale forwarding    An invalidation in s1 in that cycle marks the fill
                     stale, and the install does not happen
 Error response      Either channel's last beat may carry an error. Its
-                    waiters are answered with the error flag.
+                    waiters are answered with the error flag, and the fill
+                    takes no further merges.
 DRAM data           A fill returns the record as it was at the allocation or
                     at the last beat
 Stalled channel     In ``cache_channels_stall``, channel 0 may stop returning
@@ -973,8 +986,8 @@ Other channel completes while one stalls With channel 0 stalled, a state with no
 The liveness properties are reachability from every state, so a channel may
 delay its beats without bound but is not allowed to withhold them forever,
 except in the stall run. A copy of the stall run whose property names the
-lookups of channel 0 instead fails it after the full search (149,846
-states, 104 s), so the property is evaluated. The model decides the
+lookups of channel 0 instead fails it after the full search (177,332
+states, 111 s), so the property is evaluated. The model decides the
 following points, which the microarchitecture does not state.
 
 1. Re-entry is a level condition (a free entry not claimed by a re-entry in
@@ -985,15 +998,32 @@ following points, which the microarchitecture does not state.
    cap on the pool. With three entries and three identities the pool never
    limits, so this accounting is not checked.
 3. The cap counts every lane in s1 on the channel, whatever its outcome.
-4. A parked retried lookup keeps its retry flag.
+4. A retry counts every lane of its channel in s1 against the free fill
+   entries, whatever its outcome, and claims an entry against a re-entry
+   as a re-entry does. A wait list therefore never holds a retried lookup.
 
 The two-channel runs leave out failures, the individual R beats, the AR port
 and its ring reads, the table bases and fill addresses, the landing buffer,
-retired ways, and more than one fill entry per channel. Only records 0 and
-1 are written in ``cache_channels`` and only record 0 in the liveness and
-stall runs, because a run that also writes record 2 explored more than
-1.2 million states without ending its safety search in five minutes. The
-liveness of the full two-channel configuration is therefore not checked.
+retired ways, and more than one fill entry per channel. The liveness of a
+written record on each channel is checked with one record per channel
+(``cache_channels_pair``). With three records, liveness is checked only
+while record 0 alone is written, and record 2 is never written. The table
+gives the larger runs and the bound each reached.
+
+=============================== ============================================
+Run                             Outcome
+=============================== ============================================
+Three records, records 0 and 1  The safety search ended with no error after
+written, with liveness          453,797 states. The liveness check ended
+                                with no error in 292 s in one run (load
+                                average about 10) and was cut at five
+                                minutes in another (load average 13), with
+                                about 145,000 of its 453,797 states proved.
+                                It is not a target.
+Three records, all written, no  Cut at five minutes after more than 1.2
+liveness                        million states, with about 48,000 still
+                                queued (load average 13 to 17)
+=============================== ============================================
 
 Findings
 --------
@@ -1019,7 +1049,7 @@ The model settled the following points.
    reverse order of the two invalidations is not checked.
 5. Because a fill stays mergeable until its replay is taken, two installable
    fills of one record never exist at once. ``SKIP_PRESENT`` no longer ends
-   in a counterexample (no error in 59,271 states, 19 s, two ways), and the
+   in a counterexample (no error in 59,859 states, 17 s, two ways), and the
    set check before an install only guards against a change of this rule.
 6. ``MERGE_COMPLETED`` is no longer a switch, because joining a returned fill
    is now the design. Its former counterexample is that of
@@ -1039,8 +1069,8 @@ removes one rule and ends in the counterexample given. The parity switches
 run with the parity configuration (``SCRUB_BUSY`` with two ways,
 ``RETRY_UNCOUNTED`` with three lookup identities), ``STALE_AT_S0`` with one
 channel, and the fill path switches with two channels, record 0 written and
-no liveness. In the run of the table above each ended within 4 s after 38 to
-48,544 states. With several verifier threads the count at the
+no liveness. In the run of the table above each ended within 1 s after 38 to
+10,490 states. With several verifier threads the count at the
 counterexample varies from run to run. The Tests column names the cocotb
 cases (module.case) that meet each trace. The cache unit cases run in every
 build (tests ``cache``, ``cache_layout`` and ``cache_large`` and their
@@ -1070,10 +1100,13 @@ Switch                   Property violated              Trace                   
                                                         while it is in flight, the fill
                                                         installs and the second retry
                                                         hits it
-``RETRY_UNCOUNTED``      Lists never overflow           Two lookups are parked on the     test_cache_parity.retry_with_wait_list_full
-                                                        full wait list when a retry
-                                                        enters without the room check,
-                                                        misses and parks
+``RETRY_UNCOUNTED``      Retry finds its entry          A hit of record 0 fails in copy   test_cache_parity.retry_with_wait_list_full
+                                                        0 and the scrub reads the
+                                                        failing line. A lookup of record
+                                                        1 takes the only fill entry, and
+                                                        the retry enters without waiting
+                                                        for a free entry, misses and
+                                                        finds none
 ``STALE_AT_S0``          No stale line                  The fill returns with data older  test_cache.invalidate_at_fill_return,
                                                         than a write, the invalidation    test_cache.invalidate_at_install_start
                                                         is in s1 while s0 takes the
@@ -1147,9 +1180,10 @@ Switch                   Fault in the RTL copy                    Result
 The RTL keeps the whole record in a fill entry, so a compare against the
 other channel's table never matches and the first ``SHARED_COMPARE`` fault
 changes nothing. The model's entry keeps only the index, as the second
-fault does. A retry in the RTL waits for a free fill entry of its channel
-and never parks, where the model's retry may park once the wait list has
-room, so the ``RETRY_UNCOUNTED`` fault removes that wait.
+fault does. A retry in the RTL and in the model waits for a free fill entry
+of its channel and never parks, and ``RETRY_UNCOUNTED`` removes that wait in
+both. The model's retry then finds no entry, and the RTL's retry parks, on
+a full wait list in the test case.
 
 The faults of ``STALE_AT_S0``, ``NO_STALE_AT_START`` and
 ``NO_MERGE_FORWARD`` were also planted on channel 1 alone. The install start

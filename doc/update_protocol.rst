@@ -36,22 +36,24 @@ Model                    Configuration                States       Run time
 ``update_protocol.m``    2 records, 2 walkers,        5,222,985    134 s
                          2 fills, ring of 2,
                          generations up to 6
-``cache_pipeline.m``     2 records, 1 set of 1 way,   44,800       15 s
+``cache_pipeline.m``     2 records, 1 set of 1 way,   41,468       10 s
                          1 fill entry, wait list of
                          2, 3 waiting entries,
                          3 lookup identities
-``cache_pipeline.m``     As above with 2 ways         59,271       20 s
-``cache_pipeline.m``     As the first with 1 failing  78,758       9 s
+``cache_pipeline.m``     As above with 2 ways         59,859       16 s
+``cache_pipeline.m``     As the first with 1 failing  63,134       5 s
                          word, lane 0 only, 2 lookup
                          identities, no liveness
-``cache_pipeline.m``     2 channels, 3 records, 1     397,344      117 s
+``cache_pipeline.m``     2 channels, 3 records, 1     453,797      78 s
                          fill entry and a wait list
                          of 2 a channel, records 0
                          and 1 written, no liveness
-``cache_pipeline.m``     As above with record 0       74,923       88 s
+``cache_pipeline.m``     As above with record 0       88,666       50 s
                          written, with liveness
-``cache_pipeline.m``     As above with a stalled      149,846      57 s
-                         channel 0
+``cache_pipeline.m``     2 channels of 1 record, both 145,916      50 s
+                         written, with liveness
+``cache_pipeline.m``     3 records, record 0          177,332      85 s
+                         written, a stalled channel 0
 ``key_rotation.m``       1 class, 2 filters,          4,030,480    159 s
                          2 signatures, 2 key values
                          per bank, ring of 3,
@@ -72,9 +74,9 @@ match). Charges over the output allowance only withhold more cycles, which
 the model's free choice of when the port offers a segment already covers.
 The three reassembly runs and every switch were run again on the release 1.3
 model, with the state counts above and each switch ending in a
-counterexample. The cache rows are those of the release 1.5 model, each from
-one run of its target on a shared eight-core machine under load (Damson-DPI
-Formal Verification, section Cache Parity Model).
+counterexample. Each cache row is from one run of its target on the current
+model, on a shared eight-core machine under load (Damson-DPI Formal
+Verification, section Cache Parity Model).
 
 Update Protocol Model
 =====================
@@ -155,16 +157,17 @@ Stage  Work
 ====== ===================================================================
 s0     Arbitration. A replay step takes the slot whenever the completion
        queue holds a fill or a walk is in progress. An invalidation takes
-       it next, then a retry, then the head of a wait list whose channel
-       has a fill entry free for it. A lookup pair is accepted only when
+       it next, then a retry whose channel has a fill entry free for it,
+       then the head of a wait list whose channel has a fill entry free
+       for it. A lookup pair is accepted only when
        the waiting pool and each channel's wait list can absorb every
        lane in s1 and every new lane.
 s1     Tag compare on both lanes. A hit reads the data RAM. A miss joins
        a fill of its own channel that is valid, not stale and not yet
-       taken for replay. Otherwise it allocates a free entry of its
-       channel while nothing is parked there, or else parks at the tail
-       of the channel's wait list. A re-entered lookup may always
-       allocate. An invalidation clears the line and marks every fill of
+       taken for replay and has seen no error. Otherwise it allocates a
+       free entry of its channel while nothing is parked there, or else
+       parks at the tail of the channel's wait list. A re-entered or
+       retried lookup may always allocate. An invalidation clears the line and marks every fill of
        the record stale. A replay step answers one waiting lookup from
        the landing buffer. The first step installs the line unless the
        fill is stale or failed or the record is already in the set, and
@@ -184,9 +187,9 @@ first when both complete in one cycle, and each is replayed one waiting
 lookup per cycle on lane 0. A lookup that merges onto a fill in the cycle
 its replay is taken is linked behind the waiters and served by that walk.
 An invalidation in that cycle marks the fill stale, so the install a cycle
-later does not happen. A retried lookup in the RTL waits in s0 for a free
-fill entry of its channel and may then allocate like a re-entry, so it never
-parks. The model's retry enters once the wait list has room and may park.
+later does not happen. A retried lookup waits in s0 for a free fill entry
+of its channel and then allocates like a re-entry, so it never parks. While
+it waits, re-entries and new lookups are held back.
 
 The model keeps each waiting list as an ordered queue, and the RTL keeps it as
 a linked list with head and tail pointers. AR issue and the R beats are
@@ -195,8 +198,9 @@ data it held at the allocation or at the return.
 
 The constant ``CHANNELS`` sets the number of DRAM channels. The one-channel
 runs have one fill entry and a wait list of two, so that lookups park and
-re-enter. With two channels, records 0 and 2 live on channel 0 and record 1
-on channel 1, each channel has one fill entry and a wait list of two, and a
+re-enter. With two channels and three records, records 0 and 2 live on
+channel 0 and record 1 on channel 1, and with two records each channel holds
+one. Each channel has one fill entry and a wait list of two, and a
 fill entry keeps only the record's index within its channel. These runs
 check that a lookup joins only fills of its own channel, that a fill ID is
 used once per channel until the last replay step of its fill, that a
@@ -204,10 +208,12 @@ re-entered lookup finds its entry, and that the lookups of channel 1
 complete while channel 0 is stalled. They leave out failures, the
 individual R beats, the AR port and its ring reads, the table bases and fill
 addresses, the landing buffer, retired ways and more than one fill entry per
-channel. Record 2 is never written, because a run that also wrote it did not
-end its safety search within five minutes, so the liveness of that
-configuration is not checked. The parts of the fill path and its properties
-are given in Damson-DPI Formal Verification, section Two-Channel Model.
+channel. Every lookup and invalidation is shown to complete with one written
+record on each channel in a run of two records, and with three records only
+while record 0 alone is written. Record 2 is never written, because a run
+that also wrote it did not end its safety search within five minutes. The
+parts of the fill path, its properties and the bounds of the larger runs are
+given in Damson-DPI Formal Verification, section Two-Channel Model.
 
 The constant ``FAULTS`` sets how many tag or data words may fail at once. At
 0 the failure choices, the scrub pointer and the repair queue add no state.
@@ -256,15 +262,29 @@ The models settled the following points before the RTL was written.
    installed.
 3. The replay step reads the stale and error marks in s1, in the same cycle as
    the install, not when the replay engine picks the fill in s0.
-4. A lookup joins only a fill that has not returned. A lookup that misses after
-   the return starts a second fill for the record.
-5. An install first compares the record against the set and installs nothing
-   when a second fill for the record has already installed it.
+4. Each channel has its own fill table, landing buffer and wait list. A
+   lookup compares its record with its own channel's fill table only, and
+   joins a fill that is valid, not stale, free of error beats and whose
+   replay has not yet been taken, whether or not it has returned. A lookup
+   that merges in s1 in the cycle its fill's replay is taken at s0 is linked
+   behind the waiters and served by the same walk.
+5. Completed fills of both channels enter one completion queue, channel 0
+   first when both complete in one cycle, and the one install port takes its
+   head when no walk runs. The install reads the fill's landing slot and
+   writes the tag one cycle later in s1. An invalidation in s1 in the cycle
+   the replay is taken marks the fill stale, and the install does not
+   happen. Because a fill stays mergeable until its replay is taken, no two
+   installable fills of one record exist at once. The install still compares
+   the record against the set and installs nothing when it is present.
 6. Lookups are held back while a replay is pending. Replays and hits then
    never compete for the output, which has no backpressure.
-7. Lookup ready is computed from the free-entry counters, the lanes in s1 and
-   the lanes offered, so a miss in s1 always finds a fill entry and a waiting
-   entry without a stall.
+7. Lookup ready is computed from the free entries of the waiting pool and
+   each channel's wait-list count, the channel's lanes in s1 and every lane
+   offered, since the channel of a new lane is not decoded in s0. A miss in
+   s1 then always merges, allocates a fill entry of its channel or parks on
+   that channel's wait list, without a stall. A parked lookup re-enters once
+   its channel has a fill entry that the re-entry or retry in s1 does not
+   claim. A retried lookup waits in s0 for such an entry and never parks.
 
 Not Modelled
 ============

@@ -12,8 +12,8 @@ LDLIBS  := -lpthread
 TIMEOUT := 300
 
 MODELS   := update_protocol cache_pipeline cache_pipeline_ways2 cache_parity \
-            cache_channels cache_channels_live cache_channels_stall key_rotation \
-            reassembly reassembly_withhold3 reassembly_entries2
+            cache_channels cache_channels_live cache_channels_pair cache_channels_stall \
+            key_rotation reassembly reassembly_withhold3 reassembly_entries2
 SWITCHES := no_invalidate install_stale no_merge_forward stale_at_s0 \
             no_stale_at_start free_at_install allocate_past_parked shared_compare \
             no_flush no_claim single_family family_while_holds take_at_flush \
@@ -65,6 +65,12 @@ $(BUILD)/cache_channels.m: cache_pipeline.m
 $(BUILD)/cache_channels_live.m: cache_pipeline.m
 	@mkdir -p $(BUILD)
 	sed $(CHANNELS2) $(UPDATED1) $< > $@
+
+# One record on each channel, both written. With three records and a
+# written record on each channel the liveness check passes the time limit.
+$(BUILD)/cache_channels_pair.m: cache_pipeline.m
+	@mkdir -p $(BUILD)
+	sed 's/^  CHANNELS : 1;/  CHANNELS : 2;/' $< > $@
 
 $(BUILD)/cache_channels_stall.m: cache_pipeline.m
 	@mkdir -p $(BUILD)

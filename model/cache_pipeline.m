@@ -48,7 +48,7 @@ const
   ALLOCATE_PAST_PARKED : false;  -- a new lookup allocates while lookups are parked
   SHARED_COMPARE       : false;  -- a lane compares against every channel's fills
   RETRY_EARLY          : false;  -- a retry goes ahead of its invalidation
-  RETRY_UNCOUNTED      : false;  -- a retry enters without the wait-list room check
+  RETRY_UNCOUNTED      : false;  -- a retry enters without waiting for a free fill entry
   TAG_UNCHECKED        : false;  -- a lookup hits a way whose tag fails parity
   SCRUB_BUSY           : false;  -- the scrub also reads in lookup cycles
   NO_STALE_MARK        : false;  -- a parity invalidation leaves fills unmarked
@@ -112,14 +112,9 @@ type
     waiting   : array[queue_t] of id_t;
   end;
 
-  parked_t : record
-    id      : id_t;
-    retried : boolean;
-  end;
-
   wait_list_t : record
     count : park_count_t;
-    entry : array[park_slot_t] of parked_t;
+    entry : array[park_slot_t] of id_t;
   end;
 
   completion_t : record
@@ -271,15 +266,16 @@ begin
   return n;
 end;
 
--- Lanes in s1 that could park on a channel, and the re-entries among them
-function s1_lanes_on(ch : channel_t; reentries_only : boolean) : 0..2;
+-- Lanes in s1 on a channel, and the re-entries and retries among them,
+-- which may allocate past the wait list
+function s1_lanes_on(ch : channel_t; claims_only : boolean) : 0..2;
 var n : 0..2;
 begin
   n := 0;
   if c.s1.op = OP_LOOKUP then
     for l : lane_t do
       if c.s1.lane[l].valid & channel_of(c.s1.lane[l].rec) = ch
-         & (c.s1.lane[l].reentry | !reentries_only) then
+         & (c.s1.lane[l].reentry | c.s1.lane[l].retried | !claims_only) then
         n := n + 1;
       endif;
     endfor;
@@ -357,7 +353,7 @@ begin
       endif;
     endfor;
     for i : park_slot_t do
-      if i < c.park[ch].count & c.park[ch].entry[i].id = id & n < 7 then n := n + 1; endif;
+      if i < c.park[ch].count & c.park[ch].entry[i] = id & n < 7 then n := n + 1; endif;
     endfor;
   endfor;
   for i : repair_t do
@@ -510,7 +506,7 @@ var retry_ready : boolean;
 var reentry_wants : array[channel_t] of boolean;
 var reentry_channel : channel_t;
 var reentry_found : boolean;
-var parked : parked_t;
+var parked : id_t;
 var any_hit : boolean;
 var flipped : boolean;
 var r_fill : 0..FILLS;
@@ -655,8 +651,9 @@ begin
             fill_of[1] := fill_of[0];
           endif;
 
-          -- Merge: valid, not stale and replay not yet taken. A fill whose
-          -- replay is taken at s0 in this cycle still merges (forwarding).
+          -- Merge: valid, not stale, no error and replay not yet taken. A
+          -- fill whose replay is taken at s0 in this cycle still merges
+          -- (forwarding).
           for ch : channel_t do
             for f : fill_t do
               released := FREE_AT_INSTALL & take_first
@@ -664,7 +661,8 @@ begin
               if !found & (ch = lane_channel | SHARED_COMPARE)
                  & c.fill[ch][f].valid & !released
                  & c.fill[ch][f].local = lane_local
-                 & !c.fill[ch][f].stale & !c.fill[ch][f].started then
+                 & !c.fill[ch][f].stale & !c.fill[ch][f].started
+                 & !c.fill[ch][f].failed then
                 found := true;
                 fill_channel[l] := ch;
                 fill_of[l] := f;
@@ -676,9 +674,9 @@ begin
           endif;
 
           -- Allocate: a free entry of the lane's channel, while nothing is
-          -- parked on it or when the lookup re-enters from its wait list
+          -- parked on it or when the lookup re-enters or is a retry
           if !found & (n.park[lane_channel].count = 0 | c.s1.lane[l].reentry
-                       | ALLOCATE_PAST_PARKED) then
+                       | c.s1.lane[l].retried | ALLOCATE_PAST_PARKED) then
             for f : fill_t do
               released := FREE_AT_INSTALL & take_first
                           & take.channel = lane_channel & take.fill = f;
@@ -718,14 +716,14 @@ begin
             n.pool_used := n.pool_used + 1;
           elsif c.s1.lane[l].reentry then
             error "re-entered lookup finds no free fill entry";
+          elsif c.s1.lane[l].retried then
+            error "retried lookup finds no free fill entry";
           else
             -- Park at the tail of the channel's wait list
             if n.park[lane_channel].count = CHANNEL_WAITS then
               error "wait list overflow";
             endif;
-            n.park[lane_channel].entry[n.park[lane_channel].count].id := c.s1.lane[l].id;
-            n.park[lane_channel].entry[n.park[lane_channel].count].retried
-              := c.s1.lane[l].retried;
+            n.park[lane_channel].entry[n.park[lane_channel].count] := c.s1.lane[l].id;
             n.park[lane_channel].count := n.park[lane_channel].count + 1;
           endif;
         endif;
@@ -830,20 +828,22 @@ begin
     lanes_new_on[channel_of(lane1 - 1)] := lanes_new_on[channel_of(lane1 - 1)] + 1;
   endif;
 
-  -- A queued repair holds back new lookups, so that its retry enters ahead
-  -- of them
+  -- A queued repair holds back re-entries and new lookups, so that its
+  -- retry enters ahead of them. The retry never parks, so it waits until
+  -- its channel has a free fill entry beyond those of its lanes in s1.
   repair_wants := c.repair_count > 0 & (!c.invalidated | RETRY_EARLY);
   retry_ready := c.repair_count > 0 & c.repair[0].retry & (c.invalidated | RETRY_EARLY);
   room := WAITS - c.pool_used >= s1_lanes() + 1;
   if c.repair_count > 0 then
-    room := room & wait_room(channel_of(c.repair[0].rec), 1);
+    room := room & free_fills(channel_of(c.repair[0].rec))
+                   > s1_lanes_on(channel_of(c.repair[0].rec), false);
   endif;
 
   -- A channel re-enters its head while it has a free entry that no
-  -- re-entry in s1 has claimed, and the two channels alternate
+  -- re-entry or retry in s1 has claimed, and the two channels alternate
   reentry_found := false;
   for ch : channel_t do
-    reentry_wants[ch] := c.park[ch].count > 0
+    reentry_wants[ch] := c.park[ch].count > 0 & c.repair_count = 0
                          & free_fills(ch) > s1_lanes_on(ch, true)
                          & WAITS - c.pool_used >= s1_lanes() + 1;
   endfor;
@@ -936,7 +936,7 @@ begin
     n.s1.rec := invalidate_record;
     n.s1.parity := false;
 
-  elsif retry_ready & (room | RETRY_UNCOUNTED) then
+  elsif retry_ready & (room | RETRY_UNCOUNTED & WAITS - c.pool_used >= s1_lanes() + 1) then
     -- Retries enter on lane 0
     n.s1.op := OP_LOOKUP;
     n.s1.lane[0].valid := true;
@@ -961,9 +961,9 @@ begin
     n.turn := (reentry_channel + 1) % CHANNELS;
     n.s1.op := OP_LOOKUP;
     n.s1.lane[0].valid := true;
-    n.s1.lane[0].id := parked.id;
-    n.s1.lane[0].rec := requests[parked.id].rec;
-    n.s1.lane[0].retried := parked.retried;
+    n.s1.lane[0].id := parked;
+    n.s1.lane[0].rec := requests[parked].rec;
+    n.s1.lane[0].retried := false;
     n.s1.lane[0].reentry := true;
     n.s1.lane[1].valid := false;
 
@@ -1045,6 +1045,7 @@ begin
       else
         n.fill[ch][r_fill - 1].version := dram[rec];
       endif;
+      undefine n.fill[ch][r_fill - 1].alloc_version;
       if n.done_count = COMPLETIONS then
         error "completion queue overflow";
       endif;
