@@ -66,6 +66,9 @@ module dmsn_cache_checker
     input logic [$clog2(WAITS+1)-1:0] wait_free,
     input logic [$clog2(WAITS)-1:0] lane_wait_0,
     input logic [$clog2(WAITS)-1:0] lane_wait_1,
+    input logic [$clog2(WAITS)-1:0] wait_next[WAITS],
+    input logic [$clog2(WAITS)-1:0] fill_head[CHANNELS*FILLS],
+    input logic [$clog2(WAITS)-1:0] fill_tail[CHANNELS*FILLS],
     input logic [1:0] completion_push,
     input logic [$clog2(CHANNELS*FILLS+1)-1:0] completion_count,
     input logic completion_valid,
@@ -373,6 +376,43 @@ module dmsn_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n) int'(wait_free) == WAITS - $countones(
       wait_valid
   ));
+
+  // ==========================================================================
+  // Waiting pool indices
+  // ==========================================================================
+
+  // The pool is not a power of two in every build (160 entries in the large
+  // one), so an index of its width can name an entry past the end. Heads and
+  // tails are checked for valid fills only, and links for entries that are
+  // not a tail, because the flops behind them are never reset.
+  logic [     WAITS-1:0] wait_tail;
+  logic [     WAITS-1:0] link_in_pool;
+  logic [FILL_SLOTS-1:0] ends_in_pool;
+
+  always_comb begin
+    wait_tail = '0;
+    for (int slot = 0; slot < FILL_SLOTS; slot++) begin
+      ends_in_pool[slot] = int'(fill_head[slot]) < WAITS && int'(fill_tail[slot]) < WAITS;
+      if (fills_valid[slot] && int'(fill_tail[slot]) < WAITS) begin
+        wait_tail[fill_tail[slot]] = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < WAITS; entry++) begin
+      link_in_pool[entry] = int'(wait_next[entry]) < WAITS;
+    end
+  end
+
+  wait_entry_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lane_join[0] |-> int'(lane_wait_0) < WAITS) and (lane_join[1] |-> int'(lane_wait_1) < WAITS)
+    and (replay_take |-> int'(replay_entry) < WAITS));
+
+  wait_ends_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) (fills_valid & ~ends_in_pool) == '0);
+
+  wait_links_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wait_valid & ~wait_tail & ~link_in_pool) == '0);
 
   one_way_per_record :
   assert property (@(posedge clk) disable iff (!rst_n) cache_init_done |-> $onehot0(
@@ -738,6 +778,9 @@ module dmsn_cache_checker
   fill_table_full :
   cover property (@(posedge clk) disable iff (!rst_n) fill_free[0] == '0);
 
+  wait_pool_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_free == '0);
+
   fill_error_waits :
   cover property (@(posedge clk) disable iff (!rst_n) (fill_valid & fill_error) != '0);
 
@@ -928,6 +971,9 @@ bind dmsn_cache dmsn_cache_checker #(
     .wait_free                      (wait_free),
     .lane_wait_0                    (lane_wait[0]),
     .lane_wait_1                    (lane_wait[1]),
+    .wait_next                      (u_waits.wait_next_q),
+    .fill_head                      (u_waits.fill_head_q),
+    .fill_tail                      (u_waits.fill_tail_q),
     .completion_push                (completion_push),
     .completion_count               (completion_count),
     .completion_valid               (completion_valid),

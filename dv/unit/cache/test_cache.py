@@ -838,3 +838,57 @@ async def scrub_tag_stays_cleared(dut):
     assert len(reads_of(bench, record)) == reads + 1
     await drain(bench)
     finish(bench)
+
+
+@cocotb.test()
+async def wait_pool_full(dut):
+    """Every fill entry of every channel is held open, and lookups merging
+    onto the held fills take the rest of the waiting pool. While the pool is
+    full the cache holds new lookups at its input, and once the fills return
+    every lookup is answered from its one read."""
+    bench = await setup(dut, 24, cycles=120000)
+    bench.arready_rate = 1.0
+    cache = dut.u_cache
+    slots = cache_bench.CHANNELS * cache_bench.FILLS
+    pool = min(2 * slots, slots + 32)
+    assert len(cache.wait_valid) == pool, f"pool of {len(cache.wait_valid)} entries"
+    seen = collections.Counter()
+
+    def watch():
+        free = int(cache.wait_free.value)
+        if free == 0:
+            seen["full"] += 1
+            seen["ready"] += int(dut.lookup_ready.value)
+            seen["offered"] += int(int(dut.lookup_valid.value) != 0)
+        seen["top"] |= (int(cache.wait_valid.value) >> (pool - 1)) & 1
+
+    bench.monitors.append(watch)
+
+    # One waiting entry for each held fill
+    held, keys = [], []
+    for channel in range(cache_bench.CHANNELS):
+        records, opened = await hold_fills(bench, channel, cache_bench.FILLS, 2000)
+        held += records
+        keys += opened
+
+    # Merges take the rest, and one more candidate waits at the input
+    for index in range(pool - slots):
+        keys += bench.lookup([held[index % len(held)]])
+    late = bench.lookup([held[0], held[-1]])
+    for _ in range(40 * pool):
+        if seen["full"] >= 64:
+            break
+        await RisingEdge(dut.clk)
+    dut._log.info("waiting pool of %d entries: %s", pool, dict(seen))
+    assert seen["full"] >= 64, "waiting pool never full"
+    assert seen["top"], f"entry {pool - 1} never used"
+    assert seen["offered"] > 0 and seen["ready"] == 0, "lookup taken with the pool full"
+    assert not any(r["key"] in late for r in bench.responses), "late lookup answered early"
+
+    await release_fills(bench, held, keys + late)
+    for record in held:
+        assert len(reads_of(bench, record)) == 1, f"record {record} read again"
+    for key in late:
+        assert result(bench, key)["error"] == 0
+    await drain(bench)
+    finish(bench)
