@@ -12,6 +12,35 @@ CACHE_PARITY_BITS = CACHE_DATA_BITS // 64
 TAG_FIELDS = ("tag", "valid", "parity")
 
 
+# ============================================================================
+# Cache tag layout
+# ============================================================================
+
+# Two-channel builds take the set index from record bits S:1 and keep the
+# channel bit, record bit 0, as bit 0 of the tag, so that a flip of tag bit 0
+# names the record of the other channel at the same index.
+def cache_set_bits(build):
+    return (build.cache_sets - 1).bit_length()
+
+
+def cache_tag_of(build, record):
+    set_bits = cache_set_bits(build)
+    if build.channels == 2:
+        return (record >> (set_bits + 1)) << 1 | (record & 1)
+    return record >> set_bits
+
+
+def record_of_tag(build, set_index, tag):
+    set_bits = cache_set_bits(build)
+    if build.channels == 2:
+        return (tag >> 1) << (set_bits + 1) | set_index << 1 | (tag & 1)
+    return tag << set_bits | set_index
+
+
+def cache_tag_bits(build):
+    return build.record_bits - cache_set_bits(build)
+
+
 class Bits:
     """A value in the simulator, whole or as a slice of a packed vector.
 
@@ -144,6 +173,16 @@ class Backdoor:
             raise ValueError(f"tag field {field!r}, not one of {TAG_FIELDS}")
         bits = self.cache_tag_bits(set_index, way, field)
         bits.write(bits.read() ^ (1 << bit))
+
+    def cache_way_of(self, record):
+        """Set and way whose valid tag entry names the record, or None."""
+        set_index = self.build.cache_set(record)
+        tag = cache_tag_of(self.build, record)
+        for way in range(self.build.cache_ways):
+            valid = self.cache_tag(set_index, way, "valid")
+            if valid and self.cache_tag(set_index, way, "tag") == tag:
+                return set_index, way
+        return None
 
     def cache_line_of(self, record):
         """Set and way of the valid line that holds a record, or None.

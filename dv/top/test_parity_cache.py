@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from dmsn_backdoor import CACHE_DATA_BITS, Backdoor
+from dmsn_backdoor import CACHE_DATA_BITS, Backdoor, cache_tag_of, record_of_tag
 from dmsn_env import CACHE_RETIRED, INT_STATUS, build_of, finish, start
 from dmsn_model import check_report
 from dmsn_tables import FLAG_COMMIT, OP_DELETE, Signature, add_descriptor, descriptor
@@ -177,7 +177,6 @@ async def refetch_with_misses_latency(dut):
 @cocotb.test()
 async def tag_flip(dut):
     build = build_of(dut)
-    set_bits = (build.cache_sets - 1).bit_length()
     env, bd, signatures, rng = await cache_start(dut, 4, 2)
     await set_scrub(env, False)
 
@@ -185,7 +184,8 @@ async def tag_flip(dut):
     target = signatures[0]
     flipped = 1
     impostor = Signature(90, bytes(rng.choice(ALPHABET) for _ in range(12)), class_index=5,
-                         record=target.record ^ (1 << (set_bits + flipped)))
+                         record=record_of_tag(build, build.cache_set(target.record),
+                                              cache_tag_of(build, target.record) ^ 1 << flipped))
     env.table.add(impostor)
     await env.backdoor()
     problems = []
@@ -194,7 +194,7 @@ async def tag_flip(dut):
         await warm(env, [target])
         line = locate(bd, [target])[target.record]
         tag = bd.cache_tag(*line, "tag")
-        aimed = field == "tag" and tag == target.record >> set_bits and (
+        aimed = field == "tag" and tag == cache_tag_of(build, target.record) and (
             line[0] == build.cache_set(target.record))
         await clear_log(env)
         before = await parity_counts(env)
@@ -242,6 +242,7 @@ async def stuck_data_bit(dut):
     scan_before = (await env.counters(("SCAN_ERRORS",)))["SCAN_ERRORS"]
     stored = bd.cache_data(*line, 0)
     stuck = bd.stick_cache_data(*line, bit, ((stored >> bit) & 1) ^ 1, 0)
+    env.expected_retired = 1
 
     # Repeated hits at every offset, so that both lanes read the line
     env.check_reports = False
@@ -644,6 +645,11 @@ class InFlight:
         env, bd = self.env, self.bd
         target = self.meeting.target
         await set_scrub(env, False)
+
+        # The ordering flips left every line suspect, so the hits of a second
+        # warming pass the refilled lines before the flip, or it would retire
+        # the target's way
+        await self.warm()
         await self.warm()
         line = self.lines()[target.record]
         drops = {}
@@ -678,6 +684,7 @@ class InFlight:
             return None
         scout, target, reader = (lines[meeting.scout.record], lines[meeting.target.record],
                                  lines[self.reader.record])
+        await self.pass_checks()
         before = await parity_counts(env, PARITY_COUNTERS + ("SCAN_ERRORS",))
         drops = {}
         watcher = cocotb.start_soon(watch_valid(env, bd, [scout, target], drops))
