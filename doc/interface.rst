@@ -435,6 +435,7 @@ Bits      Field         Meaning
 11        oversize      The packet was cut at the largest packet
 12        held          The packet was released from the reassembly
                         buffer
+13        policed       Hits of the packet were dropped by policing
 29:16     length        Payload bytes sent
 63:30     reserved      Zero
 127:64    generation    The packet's generation
@@ -940,6 +941,8 @@ Offset  Name               Access Reset        Fields
 0x078   CACHE_RETIRED      RO     0            15:0 set and way of the latest
                                                retired way, 31:16 ways retired
                                                since reset
+0x07C   POLICE_ENABLE      RW     0            15:0 policing on, one bit per
+                                               rule group
 0x100   counters           RO     0            Counter n below 32 at 0x100 + 8n
                                                (low word) and 0x104 + 8n (high
                                                word)
@@ -950,9 +953,13 @@ Offset  Name               Access Reset        Fields
 0x300   counters           RO     0            Counter n from 32 at
                                                0x300 + 8(n - 32) (low word) and
                                                0x304 + 8(n - 32) (high word)
+0x400   POLICE_GROUP       RW     0            Group g at 0x400 + 4g: 15:0 RATE,
+                                               candidates per 256 payload bytes
+                                               with 8 fraction bits, 23:16
+                                               BURST, whole candidates
 ======= ================== ====== ============ ========================================
 
-VERSION reads 0x0105 in release 1.5. A write to CTRL takes effect in the
+VERSION reads 0x0106 in release 1.6. A write to CTRL takes effect in the
 cycle after it is accepted, and clearing REASSEMBLY flushes every hole
 entry. Lines in use count the lines of held segments and those charged to
 a segment being received. STATUS shows the engine waiting while a
@@ -1026,6 +1033,9 @@ n    Counter                Counts
 33   DRAM1_BEATS            Channel 1 read beats
 34   DRAM1_ERRORS           Channel 1 read beats with an error response
 35   CACHE_RETIRED          Cache ways retired
+36   POLICED_PACKETS        Packets with the POLICED flag
+37+g DROPPED_g              Hits dropped in packets charged to rule group
+                            ``g`` (0 to 15)
 ==== ====================== ===================================================
 
 Interrupts
@@ -1089,6 +1099,13 @@ flight                              per packet when its first beat is accepted. 
                                     candidates in flight is free. A write of TABLE_BASE
                                     or TABLE_BASE1 applies to the fills taken after it
                                     (section 11.1).
+Policing register write and         POLICE_ENABLE and POLICE_GROUP are sampled per packet
+packets in flight                   when its first beat is accepted (a released segment
+                                    when its first beat enters the scanner). A write
+                                    applies to every packet whose first beat is accepted
+                                    in the cycle after the write is accepted or later,
+                                    which includes every packet accepted after the write's
+                                    response, and to none accepted earlier (section 16.2).
 Descriptor and packets in flight    A commit applies to packets whose first beat is
                                     accepted after CUR_GEN changes. Filter bits and links
                                     of an ADD are in place before its commit.
@@ -1672,3 +1689,120 @@ queue. The scrub never takes a
 lookup cycle, so under sustained lookups on both lanes a pass has no bound.
 The lines in use are then checked by the lookups that read them, and a line
 that no lookup reads cannot affect a result until one does.
+
+Policing
+========
+
+Policing bounds the candidates that the packets of each rule group may raise
+per byte of their own payload. A hit beyond that bound is dropped before
+verification, and the packet's report carries the POLICED flag, so no
+occurrence is lost without notice. Policing decides which hits are verified,
+never whether a record matches, so the match rule and the generation rules
+hold for every report.
+
+Groups and levels
+-----------------
+
+Each of the 16 rule groups has a level, a rate and a burst. The level is in
+candidates with 16 fraction bits and runs from 0 to the burst. The rate
+(POLICE_GROUP.RATE) is in candidates per 256 payload bytes with 8 fraction
+bits, so every payload byte adds ``RATE / 65,536`` candidates. The burst
+(POLICE_GROUP.BURST) is in whole candidates, 0 to 255. POLICE_ENABLE turns
+policing on per group, and every bit is 0 after reset.
+
+A packet takes its policing when its first beat is accepted, and a released
+segment when its first beat enters the scanner. The table gives the three
+cases.
+
+=============================== ===============================================
+Packet                          Policing
+=============================== ===============================================
+Rule-group mask 0               Dropped. Every hit is dropped, with no charge
+                                and no flag
+Mask and POLICE_ENABLE share no Open. Every hit is kept
+bit, mask not 0
+Otherwise                       Charged to group ``g``, the lowest bit set in
+                                both the mask and POLICE_ENABLE, with the
+                                RATE and BURST of group ``g`` at that moment
+=============================== ===============================================
+
+A charged packet is policed wholly under the rate and burst it took, also
+when the registers are written before its last beat.
+
+Charging rules
+--------------
+
+Beats are charged in scan order, the order in which they enter the scanner. A
+hit is a window ``(e, L)`` that raises a candidate (section 6.2), and the hits
+of a beat are taken in collector order: byte position ascending, and class
+ascending within one position. For a packet charged to group ``g`` with rate
+``R`` and burst ``B``, the level ``V`` follows five rules.
+
+1. At the packet's first beat, ``V`` is ``B`` when the packet is the first
+   charged to ``g`` since a write set bit ``g`` of POLICE_ENABLE while it was
+   clear. Otherwise ``V = min(V_g, B)``, where ``V_g`` is the level left by
+   the previous packet charged to ``g``, and 0 after reset.
+2. Every beat first refills the level with its payload bytes ``n``, so
+   ``V = min(V + R n / 65,536, B)``, computed exactly in 2^-16 candidates.
+3. The beat's hits are then taken in order. A hit is kept while the whole
+   part of ``V`` is at least 1, and ``V`` drops by 1 for each kept hit. Once
+   the whole part is 0, the rest of the beat's hits are dropped.
+4. A beat in which any probe read a filter word that failed its parity check
+   (section 14.3) keeps every hit. It refills the level as in rule 2 and is
+   charged nothing.
+5. After the packet's last beat, ``V_g = V``.
+
+Clearing bit ``g`` of POLICE_ENABLE leaves ``V_g`` as it is, and setting it
+again starts the next packet charged to ``g`` at its burst. A beat without
+hits only refills, and refills with no hit between them combine, so where the
+hits fall in a packet decides how many are kept, not how the beats are queued.
+
+Reports
+-------
+
+The header's POLICED flag is set when at least one hit of the packet was
+dropped under rule 3. A dropped packet is never flagged. The report lists the
+matches of the kept hits under the match rule, with the 16-match cap and
+first-match mode applied to them as to any report. A packet whose hits were
+all dropped raises no candidate, so its report is a header, and the rate match
+lowers its charge as for a packet without candidates.
+
+A report without the flag lists every match, exactly as with policing off. A
+flagged report lists true matches only. While no ADD, INSERT, REBUILD, SWAP
+or key write is in flight and no policing register is written while packets
+are scanned, the kept hits are exactly those of the charging rules, so a
+flagged report is exactly predictable from the payload, the filters and the
+registers. A filter set or map change lands in a cycle that the command
+engine chooses, so a packet scanned while one is in flight can raise a hit
+one cycle and not the next, and its group's level, and so the kept hits of
+later packets of the group, can then differ from that prediction.
+
+Counters
+--------
+
+POLICED_PACKETS counts the packets that are flagged, and DROPPED_g counts the
+hits dropped under rule 3 in packets charged to group ``g``. Hits of a packet
+with an empty mask are counted in neither, and CANDIDATES counts only the
+hits that are kept.
+
+Load and limits
+---------------
+
+The bound is in candidates. A kept candidate costs the verifier one cycle for
+every two records that agree with its bucket and fingerprint, so a literal
+loaded under 16 signature IDs fills 16 slots of its bucket with one
+fingerprint and costs 8 cycles a kept candidate. The policed line-rate figure
+holds for the line-rate signature set, in which every literal is loaded once.
+
+The level of a group is shared by every flow whose packets are charged to
+the group. A flow that floods its group drains the level, and packets of
+other flows charged to the same group then lose hits and are flagged until
+the level refills. The host that sees this moves the flooding flow into a
+group of its own by setting its packets' masks, and enables that group, so
+that the flood spends only its own budget.
+
+A held segment is charged when it enters the scanner, in scan order with the
+other packets, and not when it arrives. Dropping a hit never delays a packet,
+so the all-hit latency figure holds with policing on and off, and the
+adversarial figure of the Timing section is measured with policing off.
+A reset returns every level to 0.
