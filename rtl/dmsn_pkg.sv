@@ -182,6 +182,15 @@ package dmsn_pkg;
   localparam int BUCKET_HASH_BITS = 22;
   localparam int DISTANCES = 16;
 
+  // Policing. A level holds candidates with 16 fraction bits, a rate is in
+  // candidates per 256 payload bytes with 8 fraction bits, so the refill of
+  // one byte is the rate in level units, and a burst is whole candidates.
+  localparam int POLICE_RATE_BITS = 16;
+  localparam int POLICE_BURST_BITS = 8;
+  localparam int POLICE_FRACTION_BITS = 16;
+  localparam int POLICE_LEVEL_BITS = POLICE_BURST_BITS + POLICE_FRACTION_BITS;
+  localparam int GROUP_BITS = 4;
+
   // Bytes and lines
   localparam int LINE_BYTES = 64;
   localparam int TAIL_BYTES = 63;
@@ -221,7 +230,7 @@ package dmsn_pkg;
 
   // Release read from VERSION
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd5;
+  localparam logic [7:0] RELEASE_MINOR = 8'd6;
 
   // AXI
   localparam int AXI_ADDR_BITS = 64;
@@ -292,6 +301,10 @@ package dmsn_pkg;
   typedef logic [HELD_LINE_BITS-1:0] held_line_t;
   typedef logic [DESCRIPTOR_BITS-1:0] held_descriptor_t;
   typedef logic [HOLE_BITS-1:0] hole_t;
+  typedef logic [GROUP_BITS-1:0] group_t;
+  typedef logic [POLICE_RATE_BITS-1:0] police_rate_t;
+  typedef logic [POLICE_BURST_BITS-1:0] police_burst_t;
+  typedef logic [POLICE_LEVEL_BITS-1:0] police_level_t;
 
   // Class lengths in index order
   function automatic int class_length(input int index);
@@ -392,8 +405,28 @@ package dmsn_pkg;
   // Front end: ingress, window, hash, Bloom array, collector
   // ==========================================================================
 
+  // Policing of a packet, sampled with its first beat. A policed packet is
+  // charged to its group, a dropped one has an empty mask and loses every
+  // hit without a charge, and an open one keeps every hit.
+  typedef enum logic [1:0] {
+    POLICE_OPEN    = 2'd0,
+    POLICE_CHARGED = 2'd1,
+    POLICE_DROPPED = 2'd2
+  } police_mode_e;
+
+  // Refill is the rate times the beat's bytes, in level units. Fresh starts
+  // the group's level at the burst (first packet after the group's enable).
+  typedef struct packed {
+    police_mode_e  mode;
+    group_t        group;
+    logic          fresh;
+    police_burst_t burst;
+    police_level_t refill;
+  } beat_police_t;
+
   // Per-beat sideband carried down the fixed pipeline
   typedef struct packed {
+    beat_police_t               police;
     tag_t                       tag;
     pos_t                       offset;
     logic [BEAT_COUNT_BITS-1:0] count;
@@ -617,6 +650,9 @@ package dmsn_pkg;
     seq_t                      hold_window;
     logic [31:0]               hold_limit;
     logic                      scrub_enable;
+    group_mask_t               police_enable;
+    police_rate_t [GROUPS-1:0]  police_rate;
+    police_burst_t [GROUPS-1:0] police_burst;
   } config_t;
 
   typedef struct packed {
@@ -665,10 +701,28 @@ package dmsn_pkg;
     COUNT_DRAM1_BEATS,
     COUNT_DRAM1_ERRORS,
     COUNT_CACHE_RETIRED,
+    COUNT_POLICED_PACKETS,
+    COUNT_DROPPED_0,
+    COUNT_DROPPED_1,
+    COUNT_DROPPED_2,
+    COUNT_DROPPED_3,
+    COUNT_DROPPED_4,
+    COUNT_DROPPED_5,
+    COUNT_DROPPED_6,
+    COUNT_DROPPED_7,
+    COUNT_DROPPED_8,
+    COUNT_DROPPED_9,
+    COUNT_DROPPED_10,
+    COUNT_DROPPED_11,
+    COUNT_DROPPED_12,
+    COUNT_DROPPED_13,
+    COUNT_DROPPED_14,
+    COUNT_DROPPED_15,
     COUNTERS
   } counter_e;
 
-  localparam int COUNT_STEP_BITS = 7;
+  // A step holds the dropped hits of a whole large-build beat
+  localparam int COUNT_STEP_BITS = 9;
   typedef logic [int'(COUNTERS)-1:0][COUNT_STEP_BITS-1:0] counter_steps_t;
 
   // Interrupt causes
