@@ -21,6 +21,8 @@ module dmsn_bloom_checker
     input filter_flags_t bloom_family,
     input filter_flags_t bloom_holds,
     input logic          bloom_collector_valid,
+    input logic          bloom_collector_fail,
+    input logic          scrub_s2,
     input logic          sweep_write,
     input logic          set_write,
     input logic          clear_busy,
@@ -873,6 +875,42 @@ FILTER_WORD_BITS
   failing_word_reads_set :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s2 |-> !failing_read_clear);
 
+  // Beat fail flag for policing, two stages after the read
+  logic beat_failing;
+  logic beat_failing_s3_q;
+  logic beat_failing_out_q;
+
+  always_comb begin
+    beat_failing = 1'b0;
+    for (int filter = 0; filter < FILTERS; filter++) begin
+      for (int hash = 0; hash < HASHES; hash++) begin
+        for (int position = 0; position < BEAT_BYTES; position++) begin
+          beat_failing |= probe_enable_s2[filter][position] && (^probe_data[filter][hash][position]);
+        end
+      end
+    end
+    beat_failing = beat_failing && valid_s2 && !scrub_s2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_failing_s3_q  <= 1'b0;
+      beat_failing_out_q <= 1'b0;
+    end else begin
+      beat_failing_s3_q  <= beat_failing;
+      beat_failing_out_q <= beat_failing_s3_q;
+    end
+  end
+
+  beat_fail_matches_probes :
+  assert property (@(posedge clk) disable iff (!rst_n) bloom_collector_fail == beat_failing_out_q);
+
+  beat_fail_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bloom_collector_fail |-> bloom_collector_valid);
+
+  beat_failing_to_collector :
+  cover property (@(posedge clk) disable iff (!rst_n) bloom_collector_valid && bloom_collector_fail);
+
   probe_forced_hit :
   cover property (@(posedge clk) disable iff (!rst_n) valid_s2 && probe_forced);
 
@@ -978,6 +1016,8 @@ bind dmsn_bloom dmsn_bloom_checker u_bloom_checker (
     .bloom_family             (bloom_family),
     .bloom_holds              (bloom_holds),
     .bloom_collector_valid    (bloom_collector_valid),
+    .bloom_collector_fail     (bloom_collector_fail),
+    .scrub_s2                 (scrub_s2),
     .sweep_write              (u_write.sweep_write),
     .set_write                (u_write.op_valid_s2),
     .clear_busy               (u_write.clear_busy),

@@ -33,6 +33,7 @@ module dmsn_bloom
     output logic        bloom_collector_valid,
     output scan_beat_t  bloom_collector_beat,
     output probe_mask_t bloom_collector_hit,
+    output logic        bloom_collector_fail,
 
     // Scrub, counters, causes and parity errors
     input  logic           regs_bloom_scrub_enable,
@@ -444,11 +445,15 @@ module dmsn_bloom
     end
   end
 
+  // A failing word of any enabled probe marks the beat for policing. It is
+  // taken from the registered segment flags, away from the hit path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bloom_collector_valid <= 1'b0;
+      bloom_collector_fail  <= 1'b0;
     end else begin
       bloom_collector_valid <= valid_s3;
+      bloom_collector_fail  <= valid_s3 && !scrub_s3 && (segment_fail_s3 != '0);
     end
   end
 

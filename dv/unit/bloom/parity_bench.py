@@ -21,7 +21,7 @@ LATENCY = 4
 INIT_LIMIT = 400
 
 # Counter and cause indexes, and the parity event fields
-STEP_BITS = 7
+STEP_BITS = 9
 COUNTERS = {"probe": 24, "repairs": 25, "hard": 26, "scrubs": 29}
 CAUSE_CORRECTED = 5
 CAUSE_HARD = 6
