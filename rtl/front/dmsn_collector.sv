@@ -11,6 +11,7 @@ module dmsn_collector
     input  logic                 bloom_collector_valid,
     input  scan_beat_t           bloom_collector_beat,
     input  probe_mask_t          bloom_collector_hit,
+    input  logic                 bloom_collector_fail,
     output logic           [1:0] collector_ingress_credit,
     output logic                 collector_ingress_lower,
     output tag_t                 collector_ingress_lower_tag,
@@ -18,6 +19,9 @@ module dmsn_collector
     output logic                 collector_tracker_valid,
     output candidate_t           collector_tracker_candidate,
     input  logic                 tracker_collector_ready,
+    output logic                 collector_release_policed_valid,
+    output tag_t                 collector_release_policed_tag,
+    output logic                 collector_release_policed_flag,
     output counter_steps_t       collector_counts
 );
 
@@ -33,6 +37,7 @@ module dmsn_collector
   localparam int POINTER_BITS = $clog2(DEPTH);
   localparam int COUNT_BITS = $clog2(DEPTH + 1);
   localparam int CREDIT_BITS = REORDER_BITS + 1;
+  localparam int SKIP_COUNT_BITS = $clog2(HIT_BITS + 1);
   localparam int KEY_BYTES = MAX_CLASS_LENGTH;
   localparam int KEY_BITS = 8 * KEY_BYTES;
 
@@ -137,24 +142,37 @@ module dmsn_collector
 
   // The hit RAM's read register is the head beat. Its data holds between
   // reads, and the next read is issued in the cycle the head beat finishes.
-  hit_entry_t                       head_entry;
-  byte_entry_t                      gather_bytes;
-  logic                             head_valid_q;
-  logic                             head_load;
-  logic        [  POINTER_BITS-1:0] head_index_q;
-  logic        [  POINTER_BITS-1:0] read_pointer_q;
-  logic        [    COUNT_BITS-1:0] unread_q;
-  logic        [      HIT_BITS-1:0] consumed_q;
-  logic        [      HIT_BITS-1:0] remaining;
-  logic                             hit_found;
-  logic                             hit_more;
-  logic        [      HIT_BITS-1:0] hit_pick;
-  logic        [HIT_INDEX_BITS-1:0] hit_index;
-  logic                             pipe_advance;
-  logic                             slot_available;
-  logic                             emit;
-  logic                             emit_candidate;
-  logic                             beat_done;
+  hit_entry_t                        head_entry;
+  byte_entry_t                       gather_bytes;
+  logic                              head_valid_q;
+  logic                              head_load;
+  logic        [   POINTER_BITS-1:0] head_index_q;
+  logic        [   POINTER_BITS-1:0] read_pointer_q;
+  logic        [     COUNT_BITS-1:0] unread_q;
+  logic        [       HIT_BITS-1:0] consumed_q;
+  logic        [       HIT_BITS-1:0] remaining;
+  logic                              hit_found;
+  logic                              hit_more;
+  logic        [       HIT_BITS-1:0] hit_pick;
+  logic        [ HIT_INDEX_BITS-1:0] hit_index;
+  logic                              pipe_advance;
+  logic                              slot_available;
+  logic                              emit;
+  logic                              emit_candidate;
+  logic                              beat_done;
+  logic                              needs_item;
+  logic                              advance;
+  logic                              head_spend;
+  group_t                            head_group;
+  logic                              blocked;
+  logic                              final_take;
+  logic                              skip;
+  logic                              skip_charged;
+  group_t                            skip_group;
+  logic        [SKIP_COUNT_BITS-1:0] skip_count;
+  logic        [   POINTER_BITS-1:0] second_pointer;
+  logic        [   POINTER_BITS-1:0] read_address;
+  logic                              head_dropping;
 
   dmsn_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -165,7 +183,7 @@ module dmsn_collector
       .write_address(write_pointer_q),
       .write_data   (write_hit_entry),
       .read_enable  (head_load),
-      .read_address (read_pointer_q),
+      .read_address (read_address),
       .read_data    (head_entry)
   );
 
@@ -198,10 +216,21 @@ module dmsn_collector
   // One item a cycle. The final candidate of a last beat ends the packet, and
   // a last beat without hits sends a bare mark instead. A beat with neither
   // never enters the FIFO.
-  assign emit = head_valid_q && pipe_advance && slot_available;
-  assign emit_candidate = emit && hit_found;
-  assign beat_done = emit && !hit_more;
+  //
+  // Policing stops a beat at its last kept hit and drops the rest in that
+  // cycle. A blocked beat that is not a packet's last sends nothing and
+  // retires at once, so it needs neither a slot nor the pipeline. A non-last
+  // head beat always has a hit left, so the item test needs no select output.
+  assign needs_item = head_entry.last || !blocked;
+  assign advance = head_valid_q && (!needs_item || (pipe_advance && slot_available));
+  assign emit = advance && needs_item;
+  assign emit_candidate = emit && hit_found && !blocked;
+  assign beat_done = advance && (blocked || !hit_more || final_take);
   assign head_load = (unread_q != '0) && (!head_valid_q || beat_done);
+
+  // A skipped beat is read past, so the RAM reads the beat after it
+  assign second_pointer = read_pointer_q + 1'b1;
+  assign read_address = skip ? second_pointer : read_pointer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,13 +241,11 @@ module dmsn_collector
     end else begin
       if (head_load) begin
         head_valid_q   <= 1'b1;
-        read_pointer_q <= read_pointer_q + 1'b1;
+        read_pointer_q <= read_address + 1'b1;
       end else if (beat_done) begin
         head_valid_q <= 1'b0;
       end
-      if (beat_keep != head_load) begin
-        unread_q <= beat_keep ? unread_q + 1'b1 : unread_q - 1'b1;
-      end
+      unread_q <= unread_q + COUNT_BITS'(beat_keep) - COUNT_BITS'(head_load) - COUNT_BITS'(skip);
       if (beat_done) begin
         consumed_q <= '0;
       end else if (emit_candidate) begin
@@ -229,16 +256,30 @@ module dmsn_collector
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head_index_q <= read_pointer_q;
+      head_index_q <= read_address;
     end
   end
 
-  // Ingress credits, one for a dropped beat and one for a finished beat
+  // Ingress credits, one for a dropped beat, a finished beat and a skipped
+  // beat. The port returns two a cycle, and the rest wait, which a run of
+  // skips over a full FIFO can stretch to half its depth.
+  localparam logic [COUNT_BITS:0] CREDITS_A_CYCLE = 2;
+
+  logic [COUNT_BITS:0] credit_total;
+  logic [COUNT_BITS-1:0] credit_owed_q;
+  logic credit_over;
+
+  assign credit_total = {1'b0, credit_owed_q} + {{COUNT_BITS{1'b0}}, beat_drop}
+                      + {{COUNT_BITS{1'b0}}, beat_done} + {{COUNT_BITS{1'b0}}, skip};
+  assign credit_over = credit_total > CREDITS_A_CYCLE;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       collector_ingress_credit <= '0;
+      credit_owed_q <= '0;
     end else begin
-      collector_ingress_credit <= {1'b0, beat_drop} + {1'b0, beat_done};
+      collector_ingress_credit <= credit_over ? 2'd2 : credit_total[1:0];
+      credit_owed_q <= credit_over ? COUNT_BITS'(credit_total - CREDITS_A_CYCLE) : '0;
     end
   end
 
@@ -246,7 +287,7 @@ module dmsn_collector
   logic packet_raised_q;
   logic packet_end;
 
-  assign packet_end = emit && head_entry.last && !hit_more;
+  assign packet_end = beat_done && head_entry.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,7 +299,7 @@ module dmsn_collector
       end else if (emit_candidate) begin
         packet_raised_q <= 1'b1;
       end
-      collector_ingress_lower <= packet_end && !hit_found && !packet_raised_q;
+      collector_ingress_lower <= packet_end && !emit_candidate && !packet_raised_q;
     end
   end
 
@@ -267,6 +308,101 @@ module dmsn_collector
       collector_ingress_lower_tag <= head_entry.tag;
     end
   end
+
+  // ==========================================================================
+  // Policing
+  // ==========================================================================
+
+  dmsn_police #(
+      .DEPTH   (DEPTH),
+      .HIT_BITS(HIT_BITS)
+  ) u_police (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .beat_valid    (bloom_collector_valid),
+      .beat_keep     (beat_keep),
+      .beat_last     (bloom_collector_beat.meta.last),
+      .beat_fail     (bloom_collector_fail),
+      .beat_hit      (HIT_BITS'(bloom_collector_hit)),
+      .beat_police   (bloom_collector_beat.meta.police),
+      .write_pointer (write_pointer_q),
+      .head_load     (head_load),
+      .read_pointer  (read_pointer_q),
+      .second_present(unread_q[COUNT_BITS-1:1] != '0),
+      .head_dropping (head_dropping),
+      .head_valid    (head_valid_q),
+      .head_last     (head_entry.last),
+      .emit_candidate(emit_candidate),
+      .beat_done     (beat_done),
+      .head_spend    (head_spend),
+      .head_group    (head_group),
+      .blocked       (blocked),
+      .final_take    (final_take),
+      .skip          (skip),
+      .skip_charged  (skip_charged),
+      .skip_group    (skip_group),
+      .skip_count    (skip_count)
+  );
+
+  // Hits dropped under a charge. A blocked beat drops every remaining hit,
+  // and a beat stopped at its last kept hit drops the hits after it.
+  logic                          drop_any;
+  logic                          drop_valid;
+  logic           [HIT_BITS-1:0] drop_mask;
+  logic                          packet_policed_q;
+  logic                          policed_valid_q;
+  tag_t                          policed_tag_q;
+  logic                          policed_flag_q;
+  counter_steps_t                police_counts;
+
+  assign drop_valid = beat_done && head_spend;
+  assign drop_any = drop_valid && (blocked ? hit_found : (final_take && hit_more));
+  assign head_dropping = drop_any;
+  assign drop_mask = remaining & ~(emit_candidate ? hit_pick : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_policed_q <= 1'b0;
+      policed_valid_q  <= 1'b0;
+      policed_flag_q   <= 1'b0;
+    end else begin
+      // A skip may start the next packet in the cycle that ends this one
+      if (skip && skip_charged) begin
+        packet_policed_q <= 1'b1;
+      end else if (packet_end) begin
+        packet_policed_q <= 1'b0;
+      end else if (drop_any) begin
+        packet_policed_q <= 1'b1;
+      end
+      policed_valid_q <= packet_end;
+      policed_flag_q  <= packet_end && (packet_policed_q || drop_any);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (packet_end) begin
+      policed_tag_q <= head_entry.tag;
+    end
+  end
+
+  assign collector_release_policed_valid = policed_valid_q;
+  assign collector_release_policed_tag   = policed_tag_q;
+  assign collector_release_policed_flag  = policed_flag_q;
+
+  dmsn_police_count #(
+      .HIT_BITS(HIT_BITS)
+  ) u_police_count (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .drop_valid   (drop_any),
+      .drop_group   (head_group),
+      .drop_mask    (drop_mask),
+      .skip_valid   (skip && skip_charged),
+      .skip_group   (skip_group),
+      .skip_count   (skip_count),
+      .policed      (policed_flag_q),
+      .police_counts(police_counts)
+  );
 
   // ==========================================================================
   // Reorder slots
@@ -317,8 +453,8 @@ module dmsn_collector
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      gather_mark_q <= !hit_found;
-      gather_last_q <= head_entry.last && !hit_more;
+      gather_mark_q <= !emit_candidate;
+      gather_last_q <= packet_end;
       gather_tag_q <= head_entry.tag;
       gather_offset_q <= head_entry.offset;
       gather_position_q <= hit_index[HIT_INDEX_BITS-1-:POSITION_BITS];
@@ -447,7 +583,7 @@ module dmsn_collector
   end
 
   always_comb begin
-    collector_counts = '0;
+    collector_counts = police_counts;
     collector_counts[COUNT_CANDIDATES] = COUNT_STEP_BITS'(candidate_sent_q);
   end
 

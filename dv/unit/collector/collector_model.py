@@ -12,8 +12,16 @@ FP_BITS = 10
 POS_BITS = 14
 CLASS_BITS = 3
 CARRY_BITS = 6
-COUNT_STEP_BITS = 7
+COUNT_STEP_BITS = 9
 COUNT_CANDIDATES = 4
+COUNT_POLICED_PACKETS = 36
+COUNT_DROPPED_0 = 37
+
+POLICE_OPEN, POLICE_CHARGED, POLICE_DROPPED = 0, 1, 2
+GROUPS = 16
+FRACTION_BITS = 16
+LEVEL_BITS = 24
+OPEN_POLICE = {"mode": POLICE_OPEN, "group": 0, "fresh": 0, "burst": 0, "rate": 0}
 
 
 def load_tables():
@@ -59,7 +67,13 @@ class Build:
 
     # Packed layouts of scan_beat_t and candidate_t, last field lowest
     def pack_beat(self, beat):
+        police = beat.get("police", OPEN_POLICE)
         meta_fields = [
+            (police["mode"], 2),
+            (police["group"], 4),
+            (police["fresh"], 1),
+            (police["burst"], 8),
+            (police["rate"] * beat["count"], LEVEL_BITS),
             (beat["tag"], self.tag_bits),
             (beat["offset"], POS_BITS),
             (beat["count"], self.count_bits),
@@ -98,6 +112,46 @@ class Build:
         for position, class_index in hits:
             value |= 1 << (position * self.classes + class_index)
         return value
+
+
+class Police:
+    """Charging rules of the interface specification, beat by beat in scan order."""
+
+    def __init__(self):
+        self.levels = [0] * GROUPS
+        self.level = 0
+        self.flagged = False
+        self.dropped = [0] * GROUPS
+        self.policed = 0
+        self.pulses = []
+
+    def beat(self, beat, hits, fail=False):
+        """The kept hits of one beat, in collector order."""
+        police = beat.get("police", OPEN_POLICE)
+        hits = sorted(hits)
+        kept = hits
+        if police["mode"] == POLICE_DROPPED:
+            kept = []
+        elif police["mode"] == POLICE_CHARGED:
+            group = police["group"]
+            cap = police["burst"] << FRACTION_BITS
+            if beat["first"]:
+                self.level = cap if police["fresh"] else min(self.levels[group], cap)
+            self.level = min(self.level + police["rate"] * beat["count"], cap)
+            if not fail:
+                budget = self.level >> FRACTION_BITS
+                kept = hits[:budget]
+                self.level -= len(kept) << FRACTION_BITS
+                if len(kept) < len(hits):
+                    self.flagged = True
+                    self.dropped[group] += len(hits) - len(kept)
+            if beat["last"]:
+                self.levels[group] = self.level
+        if beat["last"]:
+            self.pulses.append((beat["tag"], int(self.flagged)))
+            self.policed += int(self.flagged)
+            self.flagged = False
+        return kept
 
 
 def bucket_hash(key, class_index):

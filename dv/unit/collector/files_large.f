@@ -5,5 +5,7 @@
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/front/dmsn_collector_select.sv
+../../../rtl/front/dmsn_police.sv
+../../../rtl/front/dmsn_police_count.sv
 ../../../rtl/front/dmsn_collector.sv
 ../../../rtl/checkers/dmsn_collector_checker.sv
