@@ -27,6 +27,11 @@ module dmsn_ingress
     input  logic        regs_ingress_reassembly_enable,
     input  seq_t        regs_ingress_hold_window,
 
+    // Policing
+    input group_mask_t                regs_ingress_police_enable,
+    input police_rate_t  [GROUPS-1:0] regs_ingress_police_rate,
+    input police_burst_t [GROUPS-1:0] regs_ingress_police_burst,
+
     // Front pipeline
     output logic                ingress_window_valid,
     output ingress_beat_t       ingress_window_beat,
@@ -109,6 +114,14 @@ module dmsn_ingress
     $error("a history line must hold a whole number of beats");
   end
 
+  // Policing taken at the packet's first beat, with the rate until the refill
+  typedef struct packed {
+    police_mode_e  mode;
+    group_t        group;
+    police_burst_t burst;
+    police_rate_t  rate;
+  } packet_police_t;
+
   // Beat record between stages
   typedef struct packed {
     logic                       first;
@@ -125,6 +138,7 @@ module dmsn_ingress
     logic [BEAT_INDEX_BITS-1:0] beat_index;
     gen_t                       generation;
     logic                       first_match_mode;
+    packet_police_t             police;
     tuser_in_t                  user;
   } stage_beat_t;
 
@@ -177,6 +191,9 @@ module dmsn_ingress
   logic                              refund;
   logic        [                1:0] refund_lines;
   logic                              refund_tag;
+
+  // Policing of the accepted beat
+  packet_police_t police_accept;
 
   // Released beats take a packet boundary ahead of the port and then keep
   // the input until their last beat
@@ -333,6 +350,7 @@ module dmsn_ingress
       beat_s1.beat_index       <= beats_before[BEAT_INDEX_BITS-1:0];
       beat_s1.generation       <= command_ingress_generation;
       beat_s1.first_match_mode <= regs_ingress_first_match;
+      beat_s1.police           <= police_accept;
       beat_s1.user             <= in_user;
       keep_s1                  <= in_keep;
       takes_s1                 <= takes;
@@ -485,6 +503,11 @@ module dmsn_ingress
     end
   end
 
+  police_level_t refill_s2;
+  police_level_t refill_s3;
+  police_level_t refill_s4;
+  logic          fresh_s4;
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       beat_s2        <= beat_s1;
@@ -493,7 +516,8 @@ module dmsn_ingress
       beat_s2.user   <= packet_user_s1;
     end
     if (valid_s2) begin
-      beat_s3 <= beat_s2;
+      beat_s3   <= beat_s2;
+      refill_s3 <= refill_s2;
     end
   end
 
@@ -529,6 +553,7 @@ module dmsn_ingress
                  || (lookup_s3 && !found && ahead_s3 && !hold_new);
   assign divert_first = joins || hold_new || hold_append || refuse_join;
   assign divert_s3 = valid_s3 && (beat_s3.first ? divert_first : packet_divert_q);
+
 
   always_comb begin
     ingress_reassembly_hold.op = HOLE_HOLD;
@@ -639,6 +664,37 @@ module dmsn_ingress
   end
 
   // ==========================================================================
+  // Policing
+  // ==========================================================================
+
+  // The refill at stage 2 is the only multiply on the beat path
+  logic fresh_s3;
+
+  dmsn_ingress_police u_police (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_ingress_police_enable(regs_ingress_police_enable),
+      .regs_ingress_police_rate  (regs_ingress_police_rate),
+      .regs_ingress_police_burst (regs_ingress_police_burst),
+      .accept_first              (accept_first),
+      .in_packet                 (in_packet_q),
+      .accept_group_mask         (in_user.group_mask),
+      .accept_mode               (police_accept.mode),
+      .accept_group              (police_accept.group),
+      .accept_burst              (police_accept.burst),
+      .accept_rate               (police_accept.rate),
+      .rate_s2                   (beat_s2.police.rate),
+      .count_s2                  (beat_s2.count),
+      .refill_s2                 (refill_s2),
+      .valid_s3                  (valid_s3),
+      .first_s3                  (beat_s3.first),
+      .assign_s3                 (assign_s3),
+      .mode_s3                   (beat_s3.police.mode),
+      .group_s3                  (beat_s3.police.group),
+      .fresh_s3                  (fresh_s3)
+  );
+
+  // ==========================================================================
   // Stage 4: outputs
   // ==========================================================================
 
@@ -654,6 +710,8 @@ module dmsn_ingress
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       beat_s4      <= beat_s3;
+      fresh_s4     <= fresh_s3;
+      refill_s4    <= refill_s3;
       divert_s4    <= divert_s3;
       tag_s4       <= tag_s3;
       tail_line_s4 <= next_line_q;
@@ -670,6 +728,10 @@ module dmsn_ingress
   wire lines_unused;
   assign lines_unused = ^{beat_s4.opens_line, beat_s4.lines_used};
 
+  // The rate ends in the refill at stage 2
+  wire rate_unused;
+  assign rate_unused = ^beat_s4.police.rate;
+
   assign ingress_window_valid = scanned_s4;
   assign ingress_window_beat.meta.tag = tag_s4;
   assign ingress_window_beat.meta.offset = beat_s4.offset;
@@ -678,6 +740,11 @@ module dmsn_ingress
   assign ingress_window_beat.meta.last = beat_s4.last;
   assign ingress_window_beat.meta.carried = carried_s4;
   assign ingress_window_beat.meta.map = beat_s4.map;
+  assign ingress_window_beat.meta.police.mode = beat_s4.police.mode;
+  assign ingress_window_beat.meta.police.group = beat_s4.police.group;
+  assign ingress_window_beat.meta.police.fresh = fresh_s4;
+  assign ingress_window_beat.meta.police.burst = beat_s4.police.burst;
+  assign ingress_window_beat.meta.police.refill = refill_s4;
   assign ingress_window_beat.data = beat_s4.data;
   assign ingress_window_beat.carry = tail_s4[TAIL_BYTES-1-:HISTORY_BYTES];
 

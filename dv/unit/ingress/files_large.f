@@ -4,6 +4,7 @@
 ../../../rtl/common/dmsn_fifo.sv
 ../../../rtl/front/dmsn_flow_context.sv
 ../../../rtl/front/dmsn_rate_match.sv
+../../../rtl/front/dmsn_ingress_police.sv
 ../../../rtl/front/dmsn_ingress.sv
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv

@@ -167,6 +167,9 @@ class IngressEnv:
         self.dut = dut
         self.build = build_of(dut)
         self.random = rng(seed)
+        self.police_enable = 0
+        self.police_rate = [0] * 16
+        self.police_burst = [0] * 16
         self.valid_rate = valid_rate
         self.credit_rate = credit_rate
         self.release_delay = release_delay
@@ -253,7 +256,9 @@ class IngressEnv:
                      "reassembly_ingress_entry",
                      "reassembly_ingress_hole", "reassembly_ingress_room_new",
                      "reassembly_ingress_room_append", "reassembly_ingress_release_pending",
-                     "reassembly_ingress_release_valid", "reassembly_ingress_release_beat"):
+                     "reassembly_ingress_release_valid", "reassembly_ingress_release_beat",
+                     "regs_ingress_police_enable", "regs_ingress_police_rate",
+                     "regs_ingress_police_burst"):
             getattr(dut, name).value = 0
         dut.regs_ingress_scan_enable.value = 1
         dut.regs_ingress_hold_window.value = self.settings.hold_window
@@ -337,6 +342,7 @@ class IngressEnv:
             enable = bool(self.settings.enable)
             dut.regs_ingress_reassembly_enable.value = int(enable)
             dut.regs_ingress_hold_window.value = self.settings.hold_window
+            self.drive_police()
             pending = self.stub.pending
             offered = self.stub.drive(dut)
 
@@ -558,6 +564,31 @@ class IngressEnv:
             self.packets.append(accepted)
             self.model.packet(accepted)
         return lines, int(first)
+
+    # ------------------------------------------------------------ policing
+
+    def drive_police(self):
+        """Policing registers rewritten now and then, as the host may at any time.
+
+        The bound checker holds the rules, so the bench only varies them.
+        """
+        random = self.random
+        dut = self.dut
+        if random.random() < 0.02:
+            roll = random.random()
+            if roll < 0.4:
+                self.police_enable = random.getrandbits(16)
+            elif roll < 0.6:
+                self.police_enable ^= 1 << random.randrange(16)
+            else:
+                group = random.randrange(16)
+                self.police_rate[group] = random.getrandbits(16)
+                self.police_burst[group] = random.getrandbits(8)
+        dut.regs_ingress_police_enable.value = self.police_enable
+        dut.regs_ingress_police_rate.value = sum(rate << 16 * group
+                                                 for group, rate in enumerate(self.police_rate))
+        dut.regs_ingress_police_burst.value = sum(burst << 8 * group
+                                                  for group, burst in enumerate(self.police_burst))
 
     # ------------------------------------------------------------ outputs
 

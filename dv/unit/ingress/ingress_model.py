@@ -23,7 +23,7 @@ COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", 
             "MATCHES", "REPORT_OVERFLOWS", "SEQUENCE_GAPS", "SCAN_ERRORS", "OVERSIZE_PACKETS",
             "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS",
             "HELD_SEGMENTS", "RELEASED_SEGMENTS", "FLUSHED_SEGMENTS", "REFUSED_HOLDS")
-COUNT_STEP_BITS = 7
+COUNT_STEP_BITS = 9
 CAUSE_PROTOCOL_FAULT = 3
 
 # Hold request operations
@@ -102,7 +102,8 @@ class Build:
 
     # Packed layouts, most significant field first
     def meta_fields(self):
-        return [("tag", self.tag_bits), ("offset", POS_BITS), ("count", self.count_bits),
+        return [("police_mode", 2), ("police_group", 4), ("police_fresh", 1),
+                ("police_burst", 8), ("police_refill", 24), ("tag", self.tag_bits), ("offset", POS_BITS), ("count", self.count_bits),
                 ("first", 1), ("last", 1), ("carried", CARRY_BITS),
                 ("map", self.filter_bits * self.classes)]
 
