@@ -40,10 +40,12 @@
 #define DMSN_TABLE_BASE1_LO        0x070u
 #define DMSN_TABLE_BASE1_HI        0x074u
 #define DMSN_CACHE_RETIRED         0x078u
+#define DMSN_POLICE_ENABLE         0x07Cu
 #define DMSN_COUNTERS              0x100u
 #define DMSN_KEY_A                 0x200u
 #define DMSN_KEY_B                 0x280u
 #define DMSN_COUNTERS_HIGH         0x300u
+#define DMSN_POLICE_GROUPS_BASE    0x400u
 
 /* Counter n, low word then high word: 0 to 31 from DMSN_COUNTERS, the rest
    from DMSN_COUNTERS_HIGH */
@@ -55,8 +57,11 @@
 #define DMSN_KEY_LO(bank, d)       ((bank) + 8u * (d))
 #define DMSN_KEY_HI(bank, d)       ((bank) + 8u * (d) + 4u)
 
+/* POLICE_GROUP of rule group g (0 to 15) */
+#define DMSN_POLICE_GROUP(g)       (DMSN_POLICE_GROUPS_BASE + 4u * (g))
+
 #define DMSN_ID_VALUE              0x444D534Eu
-#define DMSN_VERSION_VALUE         0x00000105u
+#define DMSN_VERSION_VALUE         0x00000106u
 
 /* ========================================================================== */
 /* Register fields                                                            */
@@ -182,6 +187,17 @@
 #define DMSN_CACHE_RETIRED_COUNT_SHIFT   16u
 #define DMSN_CACHE_RETIRED_COUNT_MASK    0xFFFF0000u
 
+/* POLICE_ENABLE: bit g turns policing on for rule group g */
+#define DMSN_POLICE_ENABLE_MASK          0x0000FFFFu
+#define DMSN_POLICE_GROUPS               16u
+
+/* POLICE_GROUP: rate in candidates per 256 payload bytes with 8 fraction
+   bits, burst in whole candidates */
+#define DMSN_POLICE_RATE_SHIFT           0u
+#define DMSN_POLICE_RATE_MASK            0x0000FFFFu
+#define DMSN_POLICE_BURST_SHIFT          16u
+#define DMSN_POLICE_BURST_MASK           0x00FF0000u
+
 /* ========================================================================== */
 /* Interrupt causes (INT_STATUS and INT_ENABLE bits)                          */
 /* ========================================================================== */
@@ -235,7 +251,25 @@
 #define DMSN_COUNT_DRAM1_BEATS           33u
 #define DMSN_COUNT_DRAM1_ERRORS          34u
 #define DMSN_COUNT_CACHE_RETIRED         35u
-#define DMSN_COUNTERS_USED               36u
+#define DMSN_COUNT_POLICED_PACKETS       36u
+#define DMSN_COUNT_DROPPED_0             37u
+#define DMSN_COUNT_DROPPED_1             38u
+#define DMSN_COUNT_DROPPED_2             39u
+#define DMSN_COUNT_DROPPED_3             40u
+#define DMSN_COUNT_DROPPED_4             41u
+#define DMSN_COUNT_DROPPED_5             42u
+#define DMSN_COUNT_DROPPED_6             43u
+#define DMSN_COUNT_DROPPED_7             44u
+#define DMSN_COUNT_DROPPED_8             45u
+#define DMSN_COUNT_DROPPED_9             46u
+#define DMSN_COUNT_DROPPED_10            47u
+#define DMSN_COUNT_DROPPED_11            48u
+#define DMSN_COUNT_DROPPED_12            49u
+#define DMSN_COUNT_DROPPED_13            50u
+#define DMSN_COUNT_DROPPED_14            51u
+#define DMSN_COUNT_DROPPED_15            52u
+#define DMSN_COUNT_DROPPED(g)            (DMSN_COUNT_DROPPED_0 + (g))
+#define DMSN_COUNTERS_USED               53u
 
 /* ========================================================================== */
 /* Report header, first 32-bit word                                           */
@@ -247,6 +281,7 @@
 #define DMSN_REPORT_SCAN_ERROR           0x00000400u
 #define DMSN_REPORT_OVERSIZE             0x00000800u
 #define DMSN_REPORT_HELD                 0x00001000u
+#define DMSN_REPORT_POLICED              0x00002000u
 #define DMSN_REPORT_LENGTH_SHIFT         16u
 #define DMSN_REPORT_LENGTH_MASK          0x3FFF0000u
 

@@ -482,6 +482,99 @@ module dmsn_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     counter_hole_read |=> s_axil_rresp == RESP_SLVERR && s_axil_rdata == '0);
 
+  // ==========================================================================
+  // Policing registers and release
+  // ==========================================================================
+
+  localparam logic [AXIL_ADDR_BITS-1:0] VERSION = 12'h058;
+  localparam logic [AXIL_ADDR_BITS-1:0] POLICE_ENABLE = 12'h07c;
+  localparam int POLICE_GROUP_BASE = 'h400;
+  localparam int POLICE_GROUP_END = POLICE_GROUP_BASE + 4 * GROUPS;
+  localparam int POLICE_WINDOW_END = 'h500;
+
+  logic   enable_write;
+  logic   group_write;
+  logic   group_read;
+  logic   group_hole_read;
+  group_t write_group;
+  group_t read_group;
+  word_t  group_word_written;
+  word_t  enable_word_written;
+  word_t  group_word_read;
+  int     write_offset;
+
+  assign write_offset = int'(write_address_q);
+  assign enable_write = write_fire && (write_address_q == POLICE_ENABLE);
+  assign group_write = write_fire && write_offset >= POLICE_GROUP_BASE
+                    && write_offset < POLICE_GROUP_END;
+  assign group_read = read_fire && read_offset >= POLICE_GROUP_BASE
+                   && read_offset < POLICE_GROUP_END;
+  assign group_hole_read = read_fire && read_offset >= POLICE_GROUP_END
+                        && read_offset < POLICE_WINDOW_END;
+  assign write_group = group_t'((write_offset - POLICE_GROUP_BASE) / 4);
+  assign read_group = group_t'((read_offset - POLICE_GROUP_BASE) / 4);
+  assign group_word_written = merge(
+      {8'd0, regs_config.police_burst[write_group], regs_config.police_rate[write_group]},
+      write_data_q, write_strobe_q);
+  assign group_word_read = {
+    8'd0, regs_config.police_burst[read_group], regs_config.police_rate[read_group]
+  };
+  assign enable_word_written = merge(word_t'(regs_config.police_enable), write_data_q,
+                                     write_strobe_q);
+
+  police_reset_values :
+  assert property (@(posedge clk)
+    !rst_n ##1 !rst_n |-> regs_config.police_enable == '0 && regs_config.police_rate == '0
+                          && regs_config.police_burst == '0);
+
+  police_only_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !enable_write && !group_write |=> $stable(
+      {regs_config.police_enable, regs_config.police_rate, regs_config.police_burst}
+  ));
+
+  // The new value is in force from the cycle the response is raised
+  police_enable_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enable_write |=> s_axil_bvalid && s_axil_bresp == RESP_OKAY
+                     && word_t'(regs_config.police_enable) == $past(
+      enable_word_written & 32'h0000_ffff
+  ));
+
+  police_group_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_write |=> s_axil_bvalid && s_axil_bresp == RESP_OKAY
+                    && {8'd0, regs_config.police_burst[$past(write_group)],
+                        regs_config.police_rate[$past(write_group)]} == $past(
+      group_word_written & 32'h00ff_ffff
+  ));
+
+  police_group_write_others_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_write |=> $stable(regs_config.police_enable));
+
+  police_enable_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_fire && (read_address_q == POLICE_ENABLE) |=> s_axil_rresp == RESP_OKAY
+    && s_axil_rdata == $past(
+      word_t'(regs_config.police_enable)
+  ));
+
+  police_group_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_read |=> s_axil_rresp == RESP_OKAY && s_axil_rdata == $past(
+      group_word_read
+  ));
+
+  police_window_hole_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_hole_read |=> s_axil_rresp == RESP_SLVERR && s_axil_rdata == '0);
+
+  version_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_fire && (read_address_q == VERSION) |=> s_axil_rresp == RESP_OKAY
+    && s_axil_rdata == {16'd0, RELEASE_MAJOR, RELEASE_MINOR});
+
 endmodule
 
 bind dmsn_regs dmsn_regs_checker u_regs_checker (

@@ -249,6 +249,14 @@ module dmsn_regs
   assign write_counter = counter_address(write_address_q[AXIL_ADDR_BITS-1:3]);
   assign write_key = write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_KEYS[AXIL_ADDR_BITS-1:8];
 
+  // Policing registers
+  logic                       police_write_hit;
+  logic                       police_read_hit;
+  word_t                      police_read_value;
+  group_mask_t                police_enable;
+  police_rate_t  [GROUPS-1:0] police_rate;
+  police_burst_t [GROUPS-1:0] police_burst;
+
   always_comb begin
     write_known = 1'b1;
     case (write_address_q)
@@ -261,7 +269,7 @@ module dmsn_regs
       ADDRESS_HOLD_LIMIT, ADDRESS_REASSEMBLY_STATUS, ADDRESS_PARITY_LOG, ADDRESS_TABLE_BASE1_LO,
       ADDRESS_TABLE_BASE1_HI, ADDRESS_CACHE_RETIRED:
       write_known = 1'b1;
-      default: write_known = write_counter || write_key;
+      default: write_known = write_counter || write_key || police_write_hit;
     endcase
   end
 
@@ -374,7 +382,10 @@ module dmsn_regs
           reassembly_enable: ctrl_q[CTRL_REASSEMBLY],
           hold_window: {1'b0, hold_window_q},
           hold_limit: hold_limit_q,
-          scrub_enable: scrub_enable_q
+          scrub_enable: scrub_enable_q,
+          police_enable: police_enable,
+          police_rate: police_rate,
+          police_burst: police_burst
       };
 
   // The units end their own sweeps before INIT_DONE, and a CTRL write made
@@ -572,11 +583,16 @@ module dmsn_regs
       ADDRESS_CACHE_RETIRED:     read_value = word_t'(cache_retired_q);
       default: begin
         read_known = read_counter || read_key;
+        read_value = police_read_value;
+        // Key words read as zero, so only a counter address takes the bank
         for (int n = 0; n < COUNTERS; n++) begin
-          if (read_known && int'(counter_index) == n) begin
+          if (read_counter && int'(counter_index) == n) begin
             read_value = read_address_q[2] ? counters_regs_snapshot[n][63:32]
                                            : counters_regs_snapshot[n][31:0];
           end
+        end
+        if (police_read_hit) begin
+          read_known = 1'b1;
         end
       end
     endcase
@@ -622,6 +638,26 @@ module dmsn_regs
   assign s_axil_rvalid  = rvalid_q;
   assign s_axil_rdata   = rdata_q;
   assign s_axil_rresp   = rresp_q;
+
+  // ==========================================================================
+  // Policing registers
+  // ==========================================================================
+
+  dmsn_regs_police u_police (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_police_write        (write_fire),
+      .regs_police_write_address(write_address_q),
+      .regs_police_write_data   (write_data_q),
+      .regs_police_write_strobe (write_strobe_q),
+      .regs_police_read_address (read_address_q),
+      .police_regs_write_hit    (police_write_hit),
+      .police_regs_read_hit     (police_read_hit),
+      .police_regs_read_value   (police_read_value),
+      .police_regs_enable       (police_enable),
+      .police_regs_rate         (police_rate),
+      .police_regs_burst        (police_burst)
+  );
 
   // ==========================================================================
   // Key banks

@@ -41,6 +41,9 @@ module dmsn_regs_tb
     output logic [                SEQ_BITS-1:0] hold_window,
     output logic [                        31:0] hold_limit,
     output logic                                scrub_enable,
+    output logic [                  GROUPS-1:0] police_enable,
+    output logic [       GROUPS*POLICE_RATE_BITS-1:0] police_rate,
+    output logic [      GROUPS*POLICE_BURST_BITS-1:0] police_burst,
     output logic                                restart,
     input  logic [                         1:0] status_state,
     input  logic [                         3:0] status_error,
@@ -138,6 +141,9 @@ module dmsn_regs_tb
   assign hold_window       = regs_config.hold_window;
   assign hold_limit        = regs_config.hold_limit;
   assign scrub_enable      = regs_config.scrub_enable;
+  assign police_enable     = regs_config.police_enable;
+  assign police_rate       = regs_config.police_rate;
+  assign police_burst      = regs_config.police_burst;
   assign key               = regs_key;
 
 endmodule

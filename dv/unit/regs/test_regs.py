@@ -44,11 +44,14 @@ PARITY_LOG = 0x06C
 TABLE_BASE1_LO = 0x070
 TABLE_BASE1_HI = 0x074
 CACHE_RETIRED = 0x078
+POLICE_ENABLE = 0x07C
 COUNTER_BASE = 0x100
 KEY_A = 0x200
 KEY_B = 0x280
 COUNTER_BASE_HIGH = 0x300
-COUNTERS = 36
+POLICE_GROUP_BASE = 0x400
+POLICE_GROUPS = [POLICE_GROUP_BASE + 4 * group for group in range(16)]
+COUNTERS = 53
 LOW_BANK_COUNTERS = 32
 REASSEMBLY_COUNTERS = range(20, 24)
 PARITY_COUNTERS = range(24, 31)
@@ -58,7 +61,8 @@ CAUSES = 7
 CAUSE_DRAIN_REACHED = 2
 CAUSE_PARITY_CORRECTED = 5
 CAUSE_PARITY_HARD = 6
-STEP_BITS = 7
+STEP_BITS = 9
+STEP_MASK = (1 << STEP_BITS) - 1
 
 # PARITY_LOG fields, and the parity_event_t a unit drives: valid, array,
 # kind and location from the top bit down
@@ -102,7 +106,7 @@ RESET_VALUES = {
     OLDEST_GEN_HI: 0,
     FILTER_MAP: 0x76543210,
     SNAPSHOT: 0,
-    VERSION: 0x0105,
+    VERSION: 0x0106,
     KEY_STATUS: 0,
     HOLD_WINDOW: 0x0000FFFF,
     HOLD_LIMIT: 4096,
@@ -111,6 +115,8 @@ RESET_VALUES = {
     TABLE_BASE1_LO: 0,
     TABLE_BASE1_HI: 0,
     CACHE_RETIRED: 0,
+    POLICE_ENABLE: 0,
+    **{address: 0 for address in POLICE_GROUPS},
 }
 
 # Read-write registers and their writable bits
@@ -128,6 +134,8 @@ WRITABLE = {
     DRAIN_GEN_HI: 0xFFFFFFFF,
     HOLD_WINDOW: 0x7FFFFFFF,
     HOLD_LIMIT: 0xFFFFFFFF,
+    POLICE_ENABLE: 0xFFFF,
+    **{address: 0x00FFFFFF for address in POLICE_GROUPS},
 }
 
 
@@ -236,13 +244,13 @@ class RegsBench:
             value = 0
             if self.counting:
                 for n in range(COUNTERS):
-                    step = random.choice((0, 0, 1, 2, 127, random.randrange(128)))
+                    step = random.choice((0, 0, 1, 2, STEP_MASK, random.randrange(STEP_MASK + 1)))
                     value |= step << (n * STEP_BITS)
             dut.counts.value = value
             # Steps driven now are counted at the next rising edge
             self.count_history.append(list(self.counts))
             for n in range(COUNTERS):
-                self.counts[n] += value >> (n * STEP_BITS) & 0x7F
+                self.counts[n] += value >> (n * STEP_BITS) & STEP_MASK
 
 
 def drive_status(dut, lines, descriptors, entries):
@@ -319,7 +327,7 @@ async def read_write_and_strobes(dut):
     random = rng(1)
     bench = await start(dut)
     expected = {a: RESET_VALUES[a] for a in WRITABLE}
-    for _ in range(150):
+    for _ in range(300):
         address = random.choice(list(WRITABLE))
         value = random.getrandbits(32)
         lane = random.randrange(4)
@@ -542,7 +550,7 @@ async def count_round(dut, bench, random, counters, totals, most, round_number):
         await FallingEdge(dut.clk)
         value = 0
         for n in counters:
-            step = random.choice((0, 0, 1, 1, 2, 127))
+            step = random.choice((0, 0, 1, 1, 2, 127, STEP_MASK))
             value |= step << (n * STEP_BITS)
             totals[n] += step
         dut.counts.value = value
@@ -695,10 +703,11 @@ async def unmapped_slverr(dut):
     random = rng(4)
     bench = await start(dut)
     high_end = counter_address(COUNTERS)
-    unmapped = [0x07C, 0x0FC, high_end, high_end + 4, 0x3FC, 0x400, 0x800, 0xFFC]
-    unmapped += [random.randrange(0x7C, 0x100) & ~3 for _ in range(5)]
+    police_end = POLICE_GROUPS[-1] + 4
+    unmapped = [0x080, 0x0FC, high_end, high_end + 4, 0x3FC, police_end, 0x4FC, 0x800, 0xFFC]
+    unmapped += [random.randrange(0x80, 0x100) & ~3 for _ in range(5)]
     unmapped += [random.randrange(high_end, 0x400) & ~3 for _ in range(3)]
-    unmapped += [random.randrange(0x400, 0x1000) & ~3 for _ in range(5)]
+    unmapped += [random.randrange(police_end, 0x1000) & ~3 for _ in range(5)]
     for address in unmapped:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read 0x{address:03x} answered {resp}"
@@ -790,7 +799,8 @@ async def c_header_agrees(dut):
         "PARITY_LOG": PARITY_LOG, "COUNTERS": COUNTER_BASE,
         "KEY_A": KEY_A, "KEY_B": KEY_B, "TABLE_BASE1_LO": TABLE_BASE1_LO,
         "TABLE_BASE1_HI": TABLE_BASE1_HI, "CACHE_RETIRED": CACHE_RETIRED,
-        "COUNTERS_HIGH": COUNTER_BASE_HIGH,
+        "COUNTERS_HIGH": COUNTER_BASE_HIGH, "POLICE_ENABLE": POLICE_ENABLE,
+        "POLICE_GROUPS_BASE": POLICE_GROUP_BASE,
     }
     counters = ["PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES",
                 "BUCKET_HITS", "RECORDS_FETCHED", "CACHE_HITS", "CACHE_MISSES", "DRAM_READS",
@@ -799,7 +809,8 @@ async def c_header_agrees(dut):
                 "INPUT_STALLS", "HELD_SEGMENTS", "RELEASED_SEGMENTS", "FLUSHED_SEGMENTS",
                 "REFUSED_HOLDS", "PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD",
                 "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS",
-                "DRAM_BEATS", "DRAM1_READS", "DRAM1_BEATS", "DRAM1_ERRORS", "CACHE_RETIRED"]
+                "DRAM_BEATS", "DRAM1_READS", "DRAM1_BEATS", "DRAM1_ERRORS", "CACHE_RETIRED",
+                "POLICED_PACKETS"] + [f"DROPPED_{group}" for group in range(16)]
     causes = ["SCAN_ERROR", "DESCRIPTOR_FAILED", "DRAIN_REACHED", "PROTOCOL_FAULT", "DRAM_ERROR",
               "PARITY_CORRECTED", "PARITY_HARD"]
     errors = ["NONE", "OPCODE", "HEAD", "GENERATION", "RING_READ", "FULL", "NOT_FOUND", "CLASS",
@@ -813,7 +824,7 @@ async def c_header_agrees(dut):
     expected.update({f"DMSN_PARITY_{name}": n for n, name in enumerate(PARITY_KINDS)})
     expected.update({f"DMSN_PARITY_{name}": n for n, name in enumerate(PARITY_ARRAYS)})
     expected.update({
-        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0105,
+        "DMSN_ID_VALUE": 0x444D534E, "DMSN_VERSION_VALUE": 0x0106,
         "DMSN_VERSION_MAJOR_SHIFT": 8, "DMSN_VERSION_MAJOR_MASK": 0xFF00,
         "DMSN_VERSION_MINOR_SHIFT": 0, "DMSN_VERSION_MINOR_MASK": 0xFF,
         "DMSN_DESC_FLAGS_RESERVED": 0xE0, "DMSN_DESC_OPCODE": 0, "DMSN_DESC_FLAGS": 1,
@@ -833,7 +844,8 @@ async def c_header_agrees(dut):
         "DMSN_REASSEMBLY_ENTRIES_MASK": 0xFE000000,
         "DMSN_REPORT_COUNT_MASK": 0x1F, "DMSN_REPORT_OVERFLOW": 1 << 8, "DMSN_REPORT_GAP": 1 << 9,
         "DMSN_REPORT_SCAN_ERROR": 1 << 10, "DMSN_REPORT_OVERSIZE": 1 << 11,
-        "DMSN_REPORT_HELD": 1 << 12, "DMSN_REPORT_LENGTH_SHIFT": 16,
+        "DMSN_REPORT_HELD": 1 << 12, "DMSN_REPORT_POLICED": 1 << 13,
+        "DMSN_REPORT_LENGTH_SHIFT": 16,
         "DMSN_REPORT_LENGTH_MASK": 0x3FFF0000,
         "DMSN_STATUS_INIT_DONE": 1, "DMSN_STATUS_ENGINE_SHIFT": 2,
         "DMSN_STATUS_ENGINE_MASK": 0xC, "DMSN_STATUS_ERROR_SHIFT": 4,
@@ -853,6 +865,9 @@ async def c_header_agrees(dut):
         "DMSN_PARITY_CACHE_SET_SHIFT": 6, "DMSN_PARITY_CACHE_SET_MASK": 0xFFC0,
         "DMSN_CACHE_RETIRED_LINE_SHIFT": 0, "DMSN_CACHE_RETIRED_LINE_MASK": 0xFFFF,
         "DMSN_CACHE_RETIRED_COUNT_SHIFT": 16, "DMSN_CACHE_RETIRED_COUNT_MASK": 0xFFFF0000,
+        "DMSN_POLICE_ENABLE_MASK": 0xFFFF, "DMSN_POLICE_GROUPS": 16,
+        "DMSN_POLICE_RATE_SHIFT": 0, "DMSN_POLICE_RATE_MASK": 0xFFFF,
+        "DMSN_POLICE_BURST_SHIFT": 16, "DMSN_POLICE_BURST_MASK": 0xFF0000,
     })
     wrong = {name: (defines.get(name), value) for name, value in expected.items()
              if defines.get(name) != value}
@@ -880,6 +895,9 @@ async def c_header_agrees(dut):
         for c in range(r):
             assert expand("DMSN_KEY_LOWER_BIT", r, c) == r * (r - 1) // 2 + c
             assert expand("DMSN_KEY_UPPER_BIT", c, r) == r * (r - 1) // 2 + c
+    for group, address in enumerate(POLICE_GROUPS):
+        assert expand("DMSN_POLICE_GROUP", group) == address
+        assert expand("DMSN_COUNT_DROPPED", group) == 37 + group
 
 
 @cocotb.test()
@@ -1515,7 +1533,7 @@ async def cache_retired_register(dut):
 
 @cocotb.test()
 async def high_counter_bank(dut):
-    """Counters 31 to 35, the last of the first bank and the bank above the keys."""
+    """Counters 31 to 52, the last of the first bank and the bank above the keys."""
     cocotb.start_soon(watchdog(dut.clk, 40000))
     random = rng(18)
     bench = await start(dut)
@@ -1525,3 +1543,97 @@ async def high_counter_bank(dut):
     # Counter 32 is not aliased into the first bank or the key banks
     assert await bench.read_ok(COUNTER_BASE_HIGH) == totals[32] & 0xFFFFFFFF
     assert await bench.read_ok(COUNTER_BASE) == 0
+
+
+# ============================================================================
+# Policing registers
+# ============================================================================
+
+
+def police_outputs(dut):
+    """POLICE_ENABLE and the 16 POLICE_GROUP words as the configuration drives them."""
+    rates = int(dut.police_rate.value)
+    bursts = int(dut.police_burst.value)
+    words = {address: (rates >> 16 * group & 0xFFFF) | (bursts >> 8 * group & 0xFF) << 16
+             for group, address in enumerate(POLICE_GROUPS)}
+    words[POLICE_ENABLE] = int(dut.police_enable.value)
+    return words
+
+
+@cocotb.test()
+async def police_registers(dut):
+    """Read-back, strobes and reserved bits of the policing registers, and the outputs."""
+    cocotb.start_soon(watchdog(dut.clk, 60000))
+    random = rng(31)
+    bench = await start(dut)
+    addresses = [POLICE_ENABLE] + POLICE_GROUPS
+    expected = {address: 0 for address in addresses}
+    assert police_outputs(dut) == expected
+    for address in addresses:
+        assert await bench.read_ok(address) == 0, f"0x{address:03x} after reset"
+    for _ in range(200):
+        address = random.choice(addresses)
+        value = random.getrandbits(32)
+        # A run of byte lanes, as the master forms strobes from address and length
+        first = random.randrange(4)
+        last = random.randrange(first, 4)
+        data = value.to_bytes(4, "little")
+        response = await bench.master.write(address + first, data[first:last + 1])
+        assert response.resp == AxiResp.OKAY
+        mask = sum(0xFF << 8 * lane for lane in range(first, last + 1))
+        expected[address] = (expected[address] & ~mask | value & mask) & WRITABLE[address]
+        got = await bench.read_ok(address)
+        assert got == expected[address], f"0x{address:03x}: 0x{got:08x} != 0x{expected[address]:08x}"
+        assert police_outputs(dut) == expected
+    # Reserved bits read zero after all ones
+    await bench.write_ok(POLICE_ENABLE, 0xFFFFFFFF)
+    assert await bench.read_ok(POLICE_ENABLE) == 0xFFFF
+    await bench.write_ok(POLICE_GROUPS[7], 0xFFFFFFFF)
+    assert await bench.read_ok(POLICE_GROUPS[7]) == 0x00FFFFFF
+    await bench.write_ok(POLICE_GROUPS[7] + 3, 0xAB, 1)
+    assert await bench.read_ok(POLICE_GROUPS[7]) == 0x00FFFFFF
+
+
+@cocotb.test()
+async def police_write_timing(dut):
+    """A policing write is in force by the cycle its response is raised."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    random = rng(32)
+    bench = await start(dut)
+    for _ in range(20):
+        address = random.choice([POLICE_ENABLE] + POLICE_GROUPS)
+        value = random.getrandbits(32) & WRITABLE[address]
+        before = police_outputs(dut)[address]
+        write = cocotb.start_soon(bench.write_ok(address, value))
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axil_bvalid.value):
+                break
+            assert police_outputs(dut)[address] == before, "write in force before its acceptance"
+        assert police_outputs(dut)[address] == value, \
+            f"0x{address:03x} not in force with its response"
+        await write
+
+
+@cocotb.test()
+async def key_words_read_zero(dut):
+    """Key words are write-only and read zero beside the counters of the high bank."""
+    cocotb.start_soon(watchdog(dut.clk, 20000))
+    bench = await start(dut)
+    value = 0
+    for n in range(LOW_BANK_COUNTERS, COUNTERS):
+        value |= 5 << (n * STEP_BITS)
+    await FallingEdge(dut.clk)
+    dut.counts.value = value
+    await FallingEdge(dut.clk)
+    dut.counts.value = 0
+    await ClockCycles(dut.clk, 4)
+    await bench.write_ok(SNAPSHOT, 1)
+    for bank in range(BANKS):
+        for distance in range(DISTANCES):
+            for high in range(2):
+                address = key_address(bank, distance, high)
+                assert await bench.read_ok(address) == 0, f"key word 0x{address:03x} reads non-zero"
+    for n in range(LOW_BANK_COUNTERS, COUNTERS):
+        assert await bench.read_ok(counter_address(n)) == 5

@@ -15,7 +15,7 @@ async def second_channel_base(dut):
     cocotb.start_soon(watchdog(dut.clk, 40000))
     random = rng(21)
     bench = await start(dut)
-    assert await bench.read_ok(VERSION) == 0x0105
+    assert await bench.read_ok(VERSION) == 0x0106
     expected = {TABLE_BASE1_LO: 0, TABLE_BASE1_HI: 0, TABLE_BASE_LO: 0, TABLE_BASE_HI: 0}
     for address in expected:
         assert await bench.read_ok(address) == 0, f"0x{address:03x} after reset"
