@@ -50,6 +50,7 @@ module dmsn_egress
     input  tag_t                          reorder_egress_report_tag,
     input  sig_t         [REPORT_CAP-1:0] reorder_egress_report_sig,
     input  pos_t         [REPORT_CAP-1:0] reorder_egress_report_end,
+    input  logic                          release_egress_report_policed,
     output logic                          egress_reorder_report_done
 );
 
@@ -349,7 +350,8 @@ module dmsn_egress
       header_q <= {
         2'b00,
         length_q,
-        3'b000,
+        2'b00,
+        release_egress_report_policed,
         held_q,
         oversize_q,
         reorder_egress_report_scan_error,

@@ -27,6 +27,11 @@ module dmsn_release
     output entry_t               release_tracker_free_entry,
     output logic                 release_collector_free,
 
+    // Policing flag of every packet
+    input logic collector_release_policed_valid,
+    input tag_t collector_release_policed_tag,
+    input logic collector_release_policed_flag,
+
     // Ingress progress
     input logic ingress_release_start,
     input logic ingress_release_beat_written,
@@ -62,6 +67,33 @@ module dmsn_release
   sig_t         [REPORT_CAP-1:0] reorder_egress_report_sig;
   pos_t         [REPORT_CAP-1:0] reorder_egress_report_end;
   logic                          egress_reorder_report_done;
+  logic                          release_egress_report_policed;
+
+  // ==========================================================================
+  // Policed flag per tag
+  // ==========================================================================
+
+  // A tag's flag is cleared when the tag goes back to ingress, so a packet
+  // that is never flagged reads zero. Tags are freed in allocation order.
+  logic         [      TAGS-1:0] policed_q;
+  tag_t                          free_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      policed_q  <= '0;
+      free_tag_q <= '0;
+    end else begin
+      if (release_ingress_tag_free) begin
+        policed_q[free_tag_q] <= 1'b0;
+        free_tag_q            <= free_tag_q + 1'b1;
+      end
+      if (collector_release_policed_valid) begin
+        policed_q[collector_release_policed_tag] <= collector_release_policed_flag;
+      end
+    end
+  end
+
+  assign release_egress_report_policed = policed_q[reorder_egress_report_tag];
 
   // ==========================================================================
   // Reorder buffer and report slots
@@ -128,6 +160,7 @@ module dmsn_release
       .reorder_egress_report_tag       (reorder_egress_report_tag),
       .reorder_egress_report_sig       (reorder_egress_report_sig),
       .reorder_egress_report_end       (reorder_egress_report_end),
+      .release_egress_report_policed   (release_egress_report_policed),
       .egress_reorder_report_done      (egress_reorder_report_done)
   );
 

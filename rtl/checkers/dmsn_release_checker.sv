@@ -24,6 +24,9 @@ module dmsn_release_checker
     input logic                              ingress_release_start,
     input logic                              release_ingress_tag_free,
     input logic                              release_ingress_lines_free_valid,
+    input logic                              collector_release_policed_valid,
+    input tag_t                              collector_release_policed_tag,
+    input logic                              collector_release_policed_flag,
 
     // Reorder internals
     input logic               head_pop,
@@ -48,6 +51,8 @@ module dmsn_release_checker
     input logic report_setup,
     input tag_t head_tag_q,
     input tag_t reorder_egress_report_tag,
+    input logic report_policed,
+    input logic header_policed,
     input logic out_nonempty,
     input logic sent_nonempty
 );
@@ -169,6 +174,55 @@ module dmsn_release_checker
     release_ingress_lines_free_valid == release_ingress_tag_free);
 
   // ==========================================================================
+  // Policed flag
+  // ==========================================================================
+
+  logic [TAGS-1:0] policed_written_q;
+  logic [TAGS-1:0] policed_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      policed_written_q  <= '0;
+      policed_expected_q <= '0;
+    end else begin
+      if (ingress_release_start) begin
+        policed_written_q[start_tag_q]  <= 1'b0;
+        policed_expected_q[start_tag_q] <= 1'b0;
+      end
+      if (collector_release_policed_valid) begin
+        policed_written_q[collector_release_policed_tag]  <= 1'b1;
+        policed_expected_q[collector_release_policed_tag] <= collector_release_policed_flag;
+      end
+    end
+  end
+
+  // The flag may come with the start itself, never before it or after the free
+  logic policed_tag_starting;
+
+  assign policed_tag_starting = ingress_release_start
+                             && (collector_release_policed_tag == start_tag_q);
+
+  policed_for_live_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    collector_release_policed_valid
+        |-> tag_live_q[collector_release_policed_tag] || policed_tag_starting);
+
+  policed_once_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    collector_release_policed_valid && !policed_tag_starting
+        |-> !policed_written_q[collector_release_policed_tag]);
+
+  // Every report reads the flag its packet was given after its tag was taken
+  report_reads_policed_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report_setup |-> policed_written_q[reorder_egress_report_tag]
+                     && report_policed == policed_expected_q[reorder_egress_report_tag]);
+
+  header_carries_policed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report_setup |=> header_policed == $past(report_policed));
+
+  // ==========================================================================
   // Reorder buffer
   // ==========================================================================
 
@@ -238,6 +292,7 @@ module dmsn_release_checker
   localparam int HEADER_GAP = 9;
   localparam int HEADER_SCAN_ERROR = 10;
   localparam int HEADER_OVERSIZE = 11;
+  localparam int HEADER_POLICED = 13;
 
   logic       report_sent;
   logic       header_beat;
@@ -274,6 +329,9 @@ module dmsn_release_checker
   report_oversize :
   cover property (@(posedge clk) disable iff (!rst_n) header_beat && m_axis_tdata[HEADER_OVERSIZE]);
 
+  report_policed_flag :
+  cover property (@(posedge clk) disable iff (!rst_n) header_beat && m_axis_tdata[HEADER_POLICED]);
+
   output_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
 
@@ -299,6 +357,9 @@ bind dmsn_release dmsn_release_checker u_release_checker (
     .ingress_release_start           (ingress_release_start),
     .release_ingress_tag_free        (release_ingress_tag_free),
     .release_ingress_lines_free_valid(release_ingress_lines_free_valid),
+    .collector_release_policed_valid (collector_release_policed_valid),
+    .collector_release_policed_tag   (collector_release_policed_tag),
+    .collector_release_policed_flag  (collector_release_policed_flag),
     .head_pop                        (u_reorder.head_pop),
     .head_slot                       (u_reorder.head.slot),
     .prefetch_push                   (u_reorder.prefetch_push),
@@ -319,6 +380,8 @@ bind dmsn_release dmsn_release_checker u_release_checker (
     .report_setup                    (u_egress.report_setup),
     .head_tag_q                      (u_egress.head_tag_q),
     .reorder_egress_report_tag       (u_egress.reorder_egress_report_tag),
+    .report_policed                  (release_egress_report_policed),
+    .header_policed                  (u_egress.header_q[13]),
     .out_nonempty                    (u_egress.out_count != '0),
     .sent_nonempty                   (u_egress.sent_count != '0)
 );

@@ -33,7 +33,7 @@ COUNTER_NAMES = [
     "SEQUENCE_GAPS", "SCAN_ERRORS", "OVERSIZE_PACKETS", "PROTOCOL_FAULTS",
     "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS",
 ]
-COUNT_STEP_BITS = 7
+COUNT_STEP_BITS = 9
 
 
 def clog2(value):
@@ -103,6 +103,7 @@ class Packet:
         self.flow = random.getrandbits(16)
         self.seq = random.getrandbits(32)
         self.stream = random.getrandbits(1)
+        self.policed = int(random.random() < 0.3)
         self.items = []
         self.raised = False
         self.tag = None
@@ -143,7 +144,8 @@ class Packet:
         overflow = int(more or len(matches) > cap)
         scan_error = int(any(item.scan_error for item in self.items))
         word = (len(listed) | overflow << 8 | self.gap << 9 | scan_error << 10
-                | self.oversize << 11 | self.held << 12 | self.length << 16)
+                | self.oversize << 11 | self.held << 12 | self.policed << 13
+                | self.length << 16)
         report = word.to_bytes(4, "little") + bytes(4) + self.generation.to_bytes(8, "little")
         for sig, end in listed:
             report += (sig | end << 16).to_bytes(ENTRY_BYTES, "little")
@@ -284,9 +286,15 @@ class Bench:
     def drive_tracker(self):
         build = self.build
         # Collector allocates slots in order against the credits
+        policed_valid = 0
         if self.to_collect and self.allocated - self.credits_back < build.slots \
                 and self.random.random() < 0.9:
             item = self.to_collect.popleft()
+            # The collector flags the packet as its last item leaves
+            if item.last:
+                policed_valid = 1
+                self.dut.collector_release_policed_tag.value = item.packet.tag
+                self.dut.collector_release_policed_flag.value = item.packet.policed
             item.slot = self.allocated % build.slots
             self.allocated += 1
             if self.head_delay is not None:
@@ -299,6 +307,7 @@ class Bench:
                 delay = self.random.randint(1, 12)
             item.ready_cycle = self.cycle + delay
             self.pending.append(item)
+        self.dut.collector_release_policed_valid.value = policed_valid
         # Tracker writes one finished slot a cycle in any order
         valid = 0
         ready = [item for item in self.pending if item.ready_cycle <= self.cycle]
@@ -551,6 +560,7 @@ class Bench:
                 break
         for _ in range(8):
             dut.tracker_release_valid.value = 0
+            dut.collector_release_policed_valid.value = 0
             dut.ingress_release_start.value = 0
             dut.ingress_release_beat_written.value = 0
             await ReadOnly()
@@ -585,6 +595,9 @@ async def start_bench(dut, clock=True):
     dut.tracker_release_valid.value = 0
     dut.tracker_release_write.value = 0
     dut.tracker_release_drain_sig.value = 0
+    dut.collector_release_policed_valid.value = 0
+    dut.collector_release_policed_tag.value = 0
+    dut.collector_release_policed_flag.value = 0
     dut.ingress_release_start.value = 0
     dut.ingress_release_beat_written.value = 0
     dut.history_release_info.value = 0
