@@ -164,6 +164,7 @@ module dmsn_top
   logic           bloom_collector_valid;
   scan_beat_t     bloom_collector_beat;
   probe_mask_t    bloom_collector_hit;
+  logic           bloom_collector_fail;
   logic [1:0]     collector_ingress_credit;
   logic           collector_ingress_lower;
   tag_t           collector_ingress_lower_tag;
@@ -229,6 +230,9 @@ module dmsn_top
   candidate_t     collector_tracker_candidate;
   logic           tracker_collector_ready;
   logic           release_collector_free;
+  logic           collector_release_policed_valid;
+  tag_t           collector_release_policed_tag;
+  logic           collector_release_policed_flag;
 
   // Tracker and cache
   logic [1:0]     tracker_cache_valid;
@@ -319,6 +323,9 @@ module dmsn_top
       .ingress_command_map_active         (ingress_command_map_active),
       .regs_ingress_reassembly_enable     (regs_config.reassembly_enable),
       .regs_ingress_hold_window           (regs_config.hold_window),
+      .regs_ingress_police_enable         (regs_config.police_enable),
+      .regs_ingress_police_rate           (regs_config.police_rate),
+      .regs_ingress_police_burst          (regs_config.police_burst),
       .ingress_window_valid               (ingress_window_valid),
       .ingress_window_beat                (ingress_window_beat),
       .collector_ingress_credit           (collector_ingress_credit),
@@ -435,6 +442,7 @@ module dmsn_top
       .bloom_collector_valid     (bloom_collector_valid),
       .bloom_collector_beat      (bloom_collector_beat),
       .bloom_collector_hit       (bloom_collector_hit),
+      .bloom_collector_fail      (bloom_collector_fail),
       .regs_bloom_scrub_enable   (regs_config.scrub_enable),
       .bloom_counts              (bloom_counts),
       .bloom_causes              (bloom_causes),
@@ -442,19 +450,23 @@ module dmsn_top
   );
 
   dmsn_collector u_collector (
-      .clk                         (clk),
-      .rst_n                       (reset_n),
-      .bloom_collector_valid       (bloom_collector_valid),
-      .bloom_collector_beat        (bloom_collector_beat),
-      .bloom_collector_hit         (bloom_collector_hit),
-      .collector_ingress_credit    (collector_ingress_credit),
-      .collector_ingress_lower     (collector_ingress_lower),
-      .collector_ingress_lower_tag (collector_ingress_lower_tag),
-      .release_collector_free      (release_collector_free),
-      .collector_tracker_valid     (collector_tracker_valid),
-      .collector_tracker_candidate (collector_tracker_candidate),
-      .tracker_collector_ready     (tracker_collector_ready),
-      .collector_counts            (collector_counts)
+      .clk                             (clk),
+      .rst_n                           (reset_n),
+      .bloom_collector_valid           (bloom_collector_valid),
+      .bloom_collector_beat            (bloom_collector_beat),
+      .bloom_collector_hit             (bloom_collector_hit),
+      .bloom_collector_fail            (bloom_collector_fail),
+      .collector_ingress_credit        (collector_ingress_credit),
+      .collector_ingress_lower         (collector_ingress_lower),
+      .collector_ingress_lower_tag     (collector_ingress_lower_tag),
+      .release_collector_free          (release_collector_free),
+      .collector_tracker_valid         (collector_tracker_valid),
+      .collector_tracker_candidate     (collector_tracker_candidate),
+      .tracker_collector_ready         (tracker_collector_ready),
+      .collector_release_policed_valid (collector_release_policed_valid),
+      .collector_release_policed_tag   (collector_release_policed_tag),
+      .collector_release_policed_flag  (collector_release_policed_flag),
+      .collector_counts                (collector_counts)
   );
 
   // ==========================================================================
@@ -576,6 +588,9 @@ module dmsn_top
       .release_tracker_free_valid       (release_tracker_free_valid),
       .release_tracker_free_entry       (release_tracker_free_entry),
       .release_collector_free           (release_collector_free),
+      .collector_release_policed_valid  (collector_release_policed_valid),
+      .collector_release_policed_tag    (collector_release_policed_tag),
+      .collector_release_policed_flag   (collector_release_policed_flag),
       .ingress_release_start            (ingress_history_start_valid),
       .ingress_release_beat_written     (ingress_history_write_valid),
       .release_history_info_tag         (release_history_info_tag),

@@ -11,6 +11,9 @@ module dmsn_top_checker
     input logic                                init_done,
     input logic                                in_packet,
     input logic                                ingress_window_valid,
+    input logic                                ingress_window_first,
+    input tag_t                                ingress_window_tag,
+    input police_mode_e                        ingress_window_police_mode,
     input logic                                window_hash_valid,
     input logic                                hash_bloom_valid,
     input logic                                bloom_collector_valid,
@@ -279,6 +282,40 @@ module dmsn_top_checker
   cover_top_held_report :
   cover property (@(posedge clk) disable iff (!reset_n) header_beat && m_axis_tdata[HEADER_HELD]);
 
+  // ==========================================================================
+  // Policed reports
+  // ==========================================================================
+
+  // Scanned packets take tags in order and report in the same order, so a
+  // count of headers gives the tag of each report
+  localparam int HEADER_POLICED = 13;
+
+  logic [TAGS-1:0] charged_q;
+  tag_t            header_tag_q;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      charged_q    <= '0;
+      header_tag_q <= '0;
+    end else begin
+      if (ingress_window_valid && ingress_window_first) begin
+        charged_q[ingress_window_tag] <= ingress_window_police_mode == POLICE_CHARGED;
+      end
+      if (header_beat) begin
+        header_tag_q <= header_tag_q + 1'b1;
+      end
+    end
+  end
+
+  // An open or dropped packet never loses a hit to a charge
+  policed_report_was_charged :
+  assert property (@(posedge clk) disable iff (!reset_n)
+    header_beat && m_axis_tdata[HEADER_POLICED] |-> charged_q[header_tag_q]);
+
+  cover_top_policed_report :
+  cover property (@(posedge clk) disable iff (!reset_n)
+    header_beat && m_axis_tdata[HEADER_POLICED]);
+
   // A released segment taken while port input waits at a packet boundary
   cover_top_release_ahead_of_input :
   cover property (@(posedge clk) disable iff (!reset_n)
@@ -293,6 +330,9 @@ bind dmsn_top dmsn_top_checker u_top_checker (
     .init_done                 (init_done),
     .in_packet                 (u_ingress.in_packet_q),
     .ingress_window_valid      (ingress_window_valid),
+    .ingress_window_first      (ingress_window_beat.meta.first),
+    .ingress_window_tag        (ingress_window_beat.meta.tag),
+    .ingress_window_police_mode(ingress_window_beat.meta.police.mode),
     .window_hash_valid         (window_hash_valid),
     .hash_bloom_valid          (hash_bloom_valid),
     .bloom_collector_valid     (bloom_collector_valid),
