@@ -13,7 +13,7 @@ from dmsn_tb import reset, rng, start_clock, watchdog
 AXI_ID_BITS = 7
 RECORD_BYTES = 128
 FILL_LEN = 3
-COUNT_STEP_BITS = 7
+COUNT_STEP_BITS = 9
 COUNT_DRAM_READS = 9
 COUNT_DRAM_ERRORS = 10
 COUNT_DRAM_BEATS = 31

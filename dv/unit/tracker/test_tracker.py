@@ -26,7 +26,7 @@ REORDER_ENTRIES = 128
 REORDER_BITS = 7
 REPORT_CAP = 16
 DRAIN_LATENCY = 1
-COUNT_STEP_BITS = 7
+COUNT_STEP_BITS = 9
 COUNT_BUCKET_HITS = 5
 COUNT_RECORDS_FETCHED = 6
 COUNT_SCAN_ERRORS = 14
@@ -350,7 +350,7 @@ class Bench:
         counts = int(dut.tracker_counts.value)
         for name, index in (("hits", COUNT_BUCKET_HITS), ("fetched", COUNT_RECORDS_FETCHED),
                             ("errors", COUNT_SCAN_ERRORS)):
-            self.counted[name] += (counts >> (index * COUNT_STEP_BITS)) & 0x7F
+            self.counted[name] += (counts >> (index * COUNT_STEP_BITS)) & ((1 << COUNT_STEP_BITS) - 1)
         self.causes += (int(dut.tracker_causes.value) >> CAUSE_SCAN_ERROR) & 1
 
     def check_write(self, write):
