@@ -7,7 +7,8 @@ Damson-DPI Mutant Table
 The mutant table (``dv/mutants.tsv``) holds deliberate test bugs. Each row is
 a one-line fault in the RTL, planted to check that the unit test named in the
 row notices it. A mutant is never applied to the sources. The runner copies
-the repository to ``build/mutants/mN``, replaces the line in the copy and runs
+the repository to ``build/mutants/mN`` (under ``$BUILD_DIR`` when that is
+set), replaces the line in the copy and runs
 ``make test-<test>`` there. The mutant is killed when a test case of that run
 fails, and the testbench's cycle watchdog counts as a failing test case. A
 copy that does not build, or a run stopped by the wall-clock time-out of 900 s,
@@ -19,22 +20,30 @@ Table Format
 The table is tab-separated, with two comment lines before the header. The
 table gives the columns.
 
-======== ================================================================
-Column   Contents
-======== ================================================================
-id       Mutant number, never reused
-unit     Unit whose file list the line was drawn from
-file     Source file, relative to the repository
-line     Line number in the file
-kind     ``control`` or ``data``
-old      Original line, without indentation
-new      Mutated line, without indentation
-test     Registered test that must kill the mutant
-======== ================================================================
+========== ==============================================================
+Column     Contents
+========== ==============================================================
+id         Mutant number, never reused
+unit       Unit whose file list the line was drawn from
+file       Source file, relative to the repository
+line       Line number in the file
+kind       ``control`` or ``data``
+old        Original line, without indentation
+new        Mutated line, without indentation
+test       Registered test that must kill the mutant
+occurrence Copy of ``old`` in the file that the row names, counted from 1
+           at the top, and empty in the rows drawn before row 90
+========== ==============================================================
 
 Rows are only added, and never edited. A row leaves the table only when its
-copy does not build or its line is gone from the file. Mutant 14 was removed
-because its copy does not build.
+copy does not build or its logic is gone from the line it names, so that the
+runner reports the line gone. Section `Rows Taken Out`_ then names the row
+that replaces it. A line that moved, within its file or to a place where its
+text stands twice, keeps its row, because the runner finds it (section
+`Running`_). Where the logic was reworded or moved to another file, the new
+row is placed on its current line with the operator of the old row. Where the
+logic itself is gone, the new row is drawn by the script from the code that
+replaced it. Mutant 14 was removed because its copy does not build.
 
 Drawing
 =======
@@ -53,11 +62,13 @@ The candidates of a unit are ordered by ``shuf`` fed a fixed random source,
 built from the seed (20261220 unless ``--seed`` is given) plus the next free
 id, so a draw from the same sources gives the same rows. Half of each unit's
 count, rounded up, is taken from control lines and the rest from data lines.
-Lines already in the table are skipped. Later draws add rows with
-``python3 scripts/mutants.py draw unit:count:test ...``. With ``--since REV``
-a draw takes only the lines that differ from revision REV (every line of a
-file that REV does not hold), so that the rows of a new feature fall on its
-new lines.
+Lines already in the table are skipped. Later draws add rows at the end of
+the table, with the occurrence of each line, by
+``python3 scripts/mutants.py draw unit:count:test ...``. With ``--file PATH``
+a draw takes only the candidates of that file of the unit. With
+``--since REV`` a draw takes only the lines that differ from revision REV
+(every line of a file that REV does not hold), so that the rows of a new
+feature fall on its new lines.
 
 The table gives the draws that make up the table.
 
@@ -71,11 +82,17 @@ First draw                                            1 to 27     25
 ``--since`` 1.1: reassembly 6, ingress 4, regs 2       43 to 53    11
 ``--since`` 1.2: ingress 6, collector 2, release 2      54 to 63    10
 ``--since`` the rate match: tracker 2                   64 to 65    2
+``--since`` 1.3: bloom 4, cache 4, regs 2, command 2  66 to 77    12
+``--since f736ffb regs:2:regs``                       78          1
+``--since`` 1.4: cache 8, axi_read 2, regs 2          79 to 89    11
+Placed on the lines of rows 28, 72, 75 and 74         90, 92 to   4
+                                                      94
+``--file rtl/back/dmsn_cache_fills.sv cache:1:cache`` 91          1
 ===================================================== =========== ============
 
-The register count of the 1.1 draw gave one row, not two. The five lines of
-the register file that qualified after 1.1 were all data lines, so the
-control half of that count found no candidate.
+The register counts of the 1.1 and 1.4 draws gave one row, not two. The five
+lines of the register file that qualified after 1.1 were all data lines, so
+the control half of that count found no candidate.
 
 Running
 =======
@@ -83,16 +100,29 @@ Running
 Every row is run with ``make mutants``, which calls
 ``python3 scripts/mutants.py run`` with the waived rows (``MUTANT_WAIVED``)
 and the rows proved equivalent (``MUTANT_EQUIVALENT``) from the Makefile. A
-subset runs with ``python3 scripts/mutants.py run --jobs 6 unit ...``. A row
-is killed when its ``make test-<test>`` target fails, which it does on a
-failed test case and on a simulator error such as a failed checker assertion.
-A row's line is looked for at its recorded number. A line moved by edits
-elsewhere in its file is taken as the nearest line with its text within 40
-lines of that number, unless two such lines are equally near, and otherwise
-as the only line with its text anywhere in the file. A row whose copy does not build, or whose line is not found this way, is
-reported as such and counts as failed until it leaves the table. The runner
-prints one line per row and closes with a count in which a killed, waived or
-proved row passes. It exits non-zero when a row fails.
+subset runs with ``python3 scripts/mutants.py run --jobs 6 unit ...`` or
+``--ids N ...``. A row is killed when its ``make test-<test>`` target fails,
+which it does on a failed test case and on a simulator error such as a failed
+checker assertion.
+
+A row's line is found by its text alone, so edits elsewhere in the file do
+not lose it. A row with an occurrence takes that copy of its text. A row
+without one takes the copy nearest its recorded line number anywhere in the
+file, and two copies equally near make the row ambiguous. Every row is found
+before any is run, including the waived and proved rows. A row whose line is
+gone or ambiguous is printed as ``FAILED`` with its text on the error output
+and is not run, and neither a proof nor a waiver lets it pass. A waiver
+covers only a row that survives. A row whose copy does not build fails too.
+The runner prints one line per row with the line number it found, and closes
+with a count in which a killed, waived or proved row passes. It exits
+non-zero when a row fails, so a row fails every run until it leaves the
+table.
+
+The copy is taken from the tree that holds the script, uncommitted edits
+included. A kill counts only when the same test passes on the unmutated
+sources. While others are editing the work tree, rows are therefore run from
+an export of the committed sources (``git archive``) that holds the new
+table and script.
 
 A surviving mutant must be killed by a new test case or proved equivalent to
 the original RTL. At most two rows of the whole table may be waived, each with
@@ -167,6 +197,30 @@ killed. Row 86 survived, because the cache test of its row had no case in
 which the scrub clears a failing tag entry, and the case
 ``scrub_tag_stays_cleared`` was added, which kills it. Rows 81, 83 and 89
 survived and were proved equivalent (below). The table now holds 78 rows.
+
+The runner was then changed to find a line by its text and occurrence, and
+to find the lines of proved and waived rows as well. Its first pass over the
+table showed that row 74's line, the counter check of the register block,
+had been rewritten when the second counter window at 0x300 was added, and
+that the release 1.5 run had counted the row as proved without finding it.
+Rows 28, 72, 74 and 75 were replaced by rows 90, 92, 94 and 93, placed on
+the current lines with the operator that the script applies to each. Row
+30's fill count update became the release input of the fill table of a
+channel, and the replay's last beat now reaches it only through a port
+connection, which is not a candidate. Row 91 was therefore drawn from the
+fill table with ``python3 scripts/mutants.py draw --file
+rtl/back/dmsn_cache_fills.sv cache:1:cache``. The five rows were run with
+``python3 scripts/mutants.py run --jobs 2 --ids ...`` on a copy of the
+committed release 1.5 sources, on which the unmutated ``regs``, ``cache`` and
+``cache_parity`` tests pass. Rows 90 to 93 were killed. Row 90 fails 15 of the
+22 cache cases and row 91 all of them. Row 92 fails the two parity cases
+that fill the fill table or the wait list ahead of a retry, and
+``random_parity``. Row 93 fails ``reset_values`` alone, which reads
+PARITY_LOG after reset. Row 94 survived and was proved equivalent (below). A
+first run of rows 90 to 93 on the shared work tree, which then held
+unfinished register edits, failed seven cases of the ``regs`` test with and
+without row 93, which is why the rows were run again on the committed
+sources. The table now holds 82 rows.
 
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
@@ -257,7 +311,6 @@ Id   Test       Line                                      Outcome
 70   cache      ``back/dmsn_cache_report.sv:124``         Killed
 71   cache      ``back/dmsn_cache_scrub.sv:64``           Killed
 73   cache      ``back/dmsn_cache.sv:344``                Killed
-74   regs       ``control/dmsn_regs.sv:92``               Equivalent, proved
 76   command    ``control/dmsn_command_filter.sv:271``    Waived
 77   command    ``control/dmsn_command.sv:255``           Killed
 78   regs       ``control/dmsn_regs.sv:343``              Killed
@@ -275,6 +328,11 @@ Id   Test       Line                                      Outcome
 88   axi_read   ``control/dmsn_axi_read.sv:210``          Killed
 89   regs       ``control/dmsn_regs.sv:345``              Equivalent in the two-channel
                                                           builds, proved
+90   cache      ``back/dmsn_cache_fills.sv:141``          Killed
+91   cache      ``back/dmsn_cache_fills.sv:123``          Killed
+92   cache      ``back/dmsn_cache.sv:294``                Killed
+93   regs       ``control/dmsn_regs.sv:461``              Killed
+94   regs       ``control/dmsn_regs.sv:101``              Equivalent, proved
 ==== ========== ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
@@ -306,6 +364,37 @@ therefore registered with ``ingress_START := unknown`` in its test.mk, which
 also shows any flop of the unit that relies on its initial value, and the
 large-build run keeps the random start.
 
+Rows Taken Out
+==============
+
+The table gives every row that has left the table, the reason and the row
+that replaces it. Rows that left before a replacement was required have
+none.
+
+==== ================================================================= ===========
+Id   Reason                                                            Replaced by
+==== ================================================================= ===========
+2    Free-tag count update rewritten for the refund of diverted        --
+     segments
+7    Text repeated within the runner's window in the keyed hash unit   --
+11   Read enable of a filter copy rewritten by the filter scrub        --
+13   Line removed from the collector                                   32
+14   Copy does not build                                               --
+28   Stale clear reworded and moved to ``dmsn_cache_fills.sv``         90
+29   Text stands twice, five lines apart                               --
+30   Fill count update moved into the fill table of a channel, where   91
+     only a port connection carries the replay's last beat
+44   Append-room compare rewritten by the reassembly count sums        --
+72   Room check of a retried lookup reworded for the channel wait      92
+     lists
+74   Counter check rewritten for the two counter banks                 94
+75   Text moved 54 lines and stands twice                              93
+==== ================================================================= ===========
+
+Row 75's text is still in ``dmsn_regs.sv``, and the runner now finds it as
+the copy nearest its recorded line, but ids are never reused, so row 93 takes
+its place with its occurrence recorded.
+
 Equivalence Proofs
 ==================
 
@@ -328,10 +417,12 @@ because two identical wide shifters can stall the SAT solver. In mutant 15
 the history window shifter was the one partition left to PDR. A scratch run
 with the same reads on mutant 5, which the window test kills, failed on the
 window history register, so the flow does see a one-line change. The table
-gives the proofs, run with 8 eqy jobs, except row 74, which ran with 4 jobs
-on a machine shared with other runs. Row 74 changes an elaboration check of
-``dmsn_regs`` that holds with either compare for the package's 31 counters,
-so both sides build the same logic and every partition is proved.
+gives the proofs, run with 8 eqy jobs unless stated below. Row 94 changes the
+elaboration check of ``dmsn_regs`` that keeps the counters within the two
+banks of 32. The check holds with either compare for the package's 36
+counters, so both sides build the same logic and every partition is proved.
+It was proved with 2 jobs on the committed release 1.5 sources, beside other
+runs on the same 8 cores. Row 74's proof left the table with its row.
 
 ==== ===================== ============================ ========== ====== ==========
 Id   Module                Configuration                Partitions Result Time
@@ -340,10 +431,10 @@ Id   Module                Configuration                Partitions Result Time
 15   ``dmsn_history``      ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
 55   ``dmsn_rate_match``   ``formal/mutants/m55.eqy``   --         PASS   under 1 min
 58   ``dmsn_rate_match``   ``formal/mutants/m58.eqy``   --         PASS   under 1 min
-74   ``dmsn_regs``         ``formal/mutants/m74.eqy``   7,384      PASS   42 min 50 s
 81   ``dmsn_cache``        ``formal/mutants/m81.eqy``   19,726     PASS   32 min
 83   ``dmsn_cache``        ``formal/mutants/m83.eqy``   19,726     PASS   18 min
 89   ``dmsn_regs``         ``formal/mutants/m89.eqy``   8,222      PASS   37 min
+94   ``dmsn_regs``         ``formal/mutants/m94.eqy``   8,222      PASS   20 min 19 s
 ==== ===================== ============================ ========== ====== ==========
 
 Mutant 81 raises the bound of the allocation loop of a fill table from ``<``

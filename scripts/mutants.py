@@ -5,12 +5,14 @@
 """Draw planted faults into the mutant table, or run the table.
 
 The faults are deliberate test bugs. Each is applied to a copy of the
-repository under build/mutants, never to the sources.
+repository under $BUILD_DIR/mutants (build/mutants by default), never to the
+sources.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import re
 import shutil
@@ -19,7 +21,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+BUILD = ROOT / os.environ.get("BUILD_DIR", "build")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "occurrence"]
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -96,23 +99,28 @@ def added_lines(path, since):
     return lines
 
 
-def candidates(unit, since=None):
+def candidates(unit, since=None, only=None):
     rows = []
     for path in unit_files(unit):
+        name = path.relative_to(ROOT).as_posix()
+        if only and name not in only:
+            continue
         fresh = added_lines(path, since) if since else None
+        copies = {}
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            copies[text.strip()] = copies.get(text.strip(), 0) + 1
             if since and fresh is not None and number not in fresh:
                 continue
             if "rst_n" in text or SKIP.match(text) or mutate(text) is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
-            rows.append((path.relative_to(ROOT).as_posix(), number, kind, text))
+            rows.append((name, number, kind, text, copies[text.strip()]))
     return rows
 
 
 def shuffled(items, seed):
     """Order items with shuf, fed a fixed random source."""
-    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source = BUILD / "mutants" / f"random-{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes(bytes((seed * 7919 + index * 104729) % 251 for index in range(1 << 16)))
     keys = "\n".join(str(index) for index in range(len(items))) + "\n"
@@ -129,75 +137,98 @@ def read_table():
                                    delimiter="\t"))
 
 
-def write_table(rows):
-    header = ("# Deliberate test bugs: one-line faults planted in copies of the RTL.\n"
-              "# Drawn by scripts/mutants.py; rows are only added, never edited.\n")
-    with TABLE.open("w", newline="") as handle:
-        handle.write(header)
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t",
-                                lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+def append_rows(rows):
+    """Add rows at the end of the table, leaving the rows above untouched."""
+    with TABLE.open("a", newline="") as handle:
+        if handle.tell() == 0:
+            handle.write("# Deliberate test bugs: one-line faults planted in copies of the RTL.\n"
+                         "# Drawn by scripts/mutants.py; rows are only added, never edited.\n")
+            handle.write("\t".join(FIELDS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[field]) for field in FIELDS) + "\n")
 
 
 def draw(arguments):
     rows = read_table()
-    taken = {(row["file"], int(row["line"])) for row in rows}
+    taken = {(row["file"], find(row)) for row in rows}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    drawn = []
     for spec in arguments.units:
         unit, count, test = spec.split(":")
-        pool = [item for item in candidates(unit, arguments.since)
+        pool = [item for item in candidates(unit, arguments.since, arguments.file)
                 if (item[0], item[1]) not in taken]
         order = shuffled(pool, arguments.seed + next_id)
         wanted = {"control": (int(count) + 1) // 2, "data": int(count) // 2}
-        for path, number, kind, text in order:
+        for path, number, kind, text, occurrence in order:
             if wanted[kind] == 0:
                 continue
-            rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
-                         "kind": kind, "old": text.strip(), "new": mutate(text).strip(),
-                         "test": test})
+            drawn.append({"id": next_id, "unit": unit, "file": path, "line": number,
+                          "kind": kind, "old": text.strip(), "new": mutate(text).strip(),
+                          "test": test, "occurrence": occurrence})
             next_id += 1
             wanted[kind] -= 1
             taken.add((path, number))
-    write_table(rows)
+    append_rows(drawn)
+
+
+def locate(row, lines):
+    """Index of the row's line in lines, or the reason it cannot be found.
+
+    A recorded occurrence picks that copy of the row's text, counted from the
+    top of the file. A row without one takes the copy nearest its recorded
+    line, and two copies equally near leave the row ambiguous.
+    """
+    places = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
+        return "line gone"
+    if row.get("occurrence"):
+        occurrence = int(row["occurrence"])
+        if occurrence > len(places):
+            return f"line gone (copy {occurrence} of {len(places)})"
+        return places[occurrence - 1]
+    recorded = int(row["line"]) - 1
+    nearest = sorted(places, key=lambda place: abs(place - recorded))
+    if len(nearest) > 1 and abs(nearest[0] - recorded) == abs(nearest[1] - recorded):
+        return f"line ambiguous (lines {nearest[0] + 1} and {nearest[1] + 1})"
+    return nearest[0]
+
+
+def find(row):
+    """Line number of the row in the sources, or the reason it is not there."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return "file gone"
+    place = locate(row, path.read_text().splitlines())
+    return place if isinstance(place, str) else place + 1
 
 
 def apply(row, folder):
-    shutil.copytree(ROOT, folder,
-                    ignore=shutil.ignore_patterns("build", "build-*", ".git", "__pycache__"))
+    shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns(
+        "build", "build-*", "build_*", BUILD.name, ".git", "__pycache__"))
     path = folder / row["file"]
-    if not path.exists():
-        return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-
-    # A line moved by edits elsewhere in the file is the nearest line with its
-    # text within 40 lines of its old place, or anywhere in the file when it
-    # is the only line with that text. Two lines at the same distance are gone
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        nearby = sorted((abs(place - index), place)
-                        for place in range(max(0, index - 40), min(len(lines), index + 41))
-                        if lines[place].strip() == row["old"])
-        if nearby and (len(nearby) == 1 or nearby[0][0] != nearby[1][0]):
-            index = nearby[0][1]
-        else:
-            anywhere = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(anywhere) != 1:
-                return False
-            index = anywhere[0]
+    index = locate(row, lines)
+    if isinstance(index, str):
+        return index
+    row["found"] = index + 1
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return None
 
 
 def run_one(row):
-    folder = ROOT / "build" / "mutants" / f"m{row['id']}"
+    folder = BUILD / "mutants" / f"m{row['id']}"
     shutil.rmtree(folder, ignore_errors=True)
-    if not apply(row, folder):
-        return row, "line gone"
+    problem = apply(row, folder)
+    if problem:
+        return row, problem
+
+    # The copy's own build folder is named, so that a BUILD_DIR given to the
+    # calling make does not move the results away from where they are read
     try:
-        outcome = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
+        outcome = subprocess.run(["make", "--no-print-directory", "BUILD_DIR=build",
+                                  f"test-{row['test']}"],
                                  cwd=folder, capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return row, "survived (wall-clock time-out)"
@@ -214,24 +245,37 @@ def run_one(row):
 
 def run(arguments):
     rows = [row for row in read_table()
-            if not arguments.units or row["unit"] in arguments.units]
+            if (not arguments.units or row["unit"] in arguments.units)
+            and (not arguments.ids or row["id"] in arguments.ids)]
     if not rows:
-        print("no mutants to run")
+        print("no mutants to run", file=sys.stderr)
         return 1
-    equivalent = [row for row in rows if row["id"] in arguments.equivalent]
-    rows = [row for row in rows if row["id"] not in arguments.equivalent]
-    for row in equivalent:
-        print(f"{row['id']:>3} proved equivalent (formal/mutants/prove.py)")
-    survivors = 0
+
+    # Every row's line is found first, proved and waived rows included. A
+    # row whose line is gone or ambiguous fails and is not run
+    failed = 0
+    runnable = []
+    for row in rows:
+        line = find(row)
+        if isinstance(line, str):
+            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} FAILED, "
+                  f"{line}: {row['old']}", file=sys.stderr)
+            failed += 1
+        elif row["id"] in arguments.equivalent:
+            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{line} "
+                  "proved equivalent (formal/mutants/prove.py)")
+        else:
+            runnable.append(row)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        for row, outcome in pool.map(run_one, rows):
-            waived = " (waived)" if row["id"] in arguments.waived else ""
-            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
-                  f"{outcome}{waived}")
+        for row, outcome in pool.map(run_one, runnable):
+            waived = outcome == "survived" and row["id"] in arguments.waived
+            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row.get('found', '?')} "
+                  f"{outcome}{' (waived)' if waived else ''}")
             if outcome != "killed" and not waived:
-                survivors += 1
-    print(f"{len(rows) + len(equivalent) - survivors} passed, {survivors} failed")
-    return 1 if survivors else 0
+                failed += 1
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
@@ -240,11 +284,13 @@ def main():
     drawing = commands.add_parser("draw")
     drawing.add_argument("--seed", type=int, default=20261220)
     drawing.add_argument("--since", help="draw only lines added after this revision")
+    drawing.add_argument("--file", action="append", help="draw only from this file")
     drawing.add_argument("units", nargs="+", help="unit:count:test")
     running = commands.add_parser("run")
     running.add_argument("--jobs", type=int, default=4)
     running.add_argument("--waived", nargs="*", default=[])
     running.add_argument("--equivalent", nargs="*", default=[])
+    running.add_argument("--ids", nargs="+", help="run only these rows")
     running.add_argument("units", nargs="*")
     arguments = parser.parse_args()
     if arguments.command == "draw":

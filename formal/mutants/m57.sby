@@ -16,7 +16,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D DMSN_BUILD_SMALL --top dmsn_ingress dmsn_pkg.sv dmsn_ram_1r1w.sv dmsn_flow_context.sv dmsn_rate_match.sv dmsn_ingress.sv
+read_slang -D DMSN_BUILD_SMALL --top dmsn_ingress dmsn_pkg.sv dmsn_ram_1r1w.sv dmsn_flow_context.sv dmsn_rate_match.sv dmsn_ingress_police.sv dmsn_ingress.sv
 hierarchy -top dmsn_ingress
 proc
 expose dmsn_ingress/gap_q dmsn_ingress/accept dmsn_ingress/in_last
@@ -31,5 +31,6 @@ rtl/dmsn_pkg.sv
 rtl/common/dmsn_ram_1r1w.sv
 rtl/front/dmsn_flow_context.sv
 rtl/front/dmsn_rate_match.sv
+rtl/front/dmsn_ingress_police.sv
 build/mutants-eqy/m57/dmsn_ingress.sv
 formal/mutants/gap_ghost.sv

@@ -6,7 +6,8 @@
 
 Each mutant is applied to a copy of its file under build/mutants-eqy/mN,
 which the gate side of formal/mutants/mN.eqy, or the job formal/mutants/mN.sby,
-reads. The sources are left untouched.
+reads. With BUILD_DIR set, the copy and the job go under that folder instead.
+The sources are left untouched.
 """
 
 import argparse
@@ -24,17 +25,14 @@ import mutants  # noqa: E402
 def mutated_copy(row):
     source = ROOT / row["file"]
     lines = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
 
-    # A moved line is found as the mutant run finds it, when its text is unique
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        places = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
-            raise SystemExit(f"mutant {row['id']}: line gone from {row['file']}")
-        index = places[0]
+    # A moved line is found as the mutant run finds it
+    index = mutants.locate(row, lines)
+    if isinstance(index, str):
+        raise SystemExit(f"mutant {row['id']}: {index} in {row['file']}")
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    folder = ROOT / "build" / "mutants-eqy" / f"m{row['id']}"
+    folder = mutants.BUILD / "mutants-eqy" / f"m{row['id']}"
     folder.mkdir(parents=True, exist_ok=True)
     (folder / source.name).write_text("".join(lines))
     return folder
@@ -52,6 +50,13 @@ def prove(row, jobs):
     else:
         return "no proof file"
     folder = mutated_copy(row)
+
+    # The jobs name the copy under build, so they are moved with BUILD_DIR
+    moved = mutants.BUILD.relative_to(ROOT).as_posix()
+    if moved != "build":
+        text = config.read_text().replace("build/mutants-eqy/", f"{moved}/mutants-eqy/")
+        config = folder / config.name
+        config.write_text(text)
     result = subprocess.run([tool, "-f", *options, "-d", str(folder / "work"), str(config)],
                             cwd=ROOT, capture_output=True, text=True)
     log = folder / f"{tool}.log"
