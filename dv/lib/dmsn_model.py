@@ -14,6 +14,15 @@ HEADER_BYTES = 16
 ENTRY_BYTES = 4
 CARRY_BYTES = 63
 
+# Policing: levels in 2^-16 candidates, rates in level units per byte
+GROUPS = 16
+LEVEL_ONE = 1 << 16
+POLICE_OPEN = "open"
+POLICE_CHARGED = "charged"
+POLICE_DROPPED = "dropped"
+POLICE_COUNTERS = ("POLICED_PACKETS", *(f"DROPPED_{g}" for g in range(GROUPS)))
+FILTER_WORD_SHIFT = 5
+
 # Sequence arithmetic, modulo 2^32
 SEQ_MASK = 0xFFFFFFFF
 SEQ_HALF = 1 << 31
@@ -57,6 +66,16 @@ class Match:
 
 
 @dataclasses.dataclass
+class Policing:
+    """What a packet took from the policing registers when it entered."""
+    mode: str
+    group: int = None
+    rate: int = 0
+    burst: int = 0
+    fresh: bool = False
+
+
+@dataclasses.dataclass
 class Expected:
     """Everything about one packet that does not depend on its generation."""
     index: int
@@ -77,19 +96,33 @@ class Expected:
     generations: tuple = (0,)
     first_match: bool = False
     held: bool = False
+    police: Policing = None
+    policed: bool = False
+    hits: int = 0
+    kept: int = 0
+    dropped: int = 0
+    unpoliced: list = dataclasses.field(default_factory=list)
+    unpoliced_error: bool = False
+    loose: bool = False
 
     def user(self):
         return self.flow | (self.seq << 16) | (int(self.stream) << 48) | (self.groups << 49)
 
-    def listed(self, generation):
+    @property
+    def every_match(self):
+        """Matches of every hit, as with policing off."""
+        return self.matches + self.unpoliced
+
+    def listed(self, generation, every=False):
         """Sorted matches live for a generation and enabled by the group mask."""
-        live = [m for m in self.matches
+        matches = self.every_match if every else self.matches
+        live = [m for m in matches
                 if m.add_gen <= generation < m.delete_gen and (self.groups >> m.group) & 1]
         return sorted(live, key=lambda m: m.end)
 
-    def report(self, generation):
+    def report(self, generation, every=False):
         """Count, overflow and the full sorted list for one generation."""
-        live = self.listed(generation)
+        live = self.listed(generation, every)
         cap = 1 if self.first_match else REPORT_CAP
         return min(cap, len(live)), len(live) > cap, live
 
@@ -130,11 +163,99 @@ class Model:
         self.class_order = sorted(range(build.classes), key=lambda c: build.class_lengths[c])
         self.reassembly = False
         self.hold_window = HOLD_WINDOW_RESET
+        self.reset_police()
 
     def reset(self):
         self.flows = [FlowContext() for _ in range(self.build.flows)]
         self.reassembly = False
         self.hold_window = HOLD_WINDOW_RESET
+        self.reset_police()
+
+    # ------------------------------------------------------------ policing
+
+    def reset_police(self):
+        self.police_enable = 0
+        self.police_rate = [0] * GROUPS
+        self.police_burst = [0] * GROUPS
+        self.police_level = [0] * GROUPS
+        self.police_fresh = [False] * GROUPS
+        self.police_counts = dict.fromkeys(POLICE_COUNTERS, 0)
+
+        # The initialization sweep rewrites every filter word
+        self.failing_words = set()
+
+    def set_police(self, enable=None, rates=None, bursts=None):
+        """Register writes, applied to the packets that enter after them.
+
+        rates and bursts take a list of 16 or a dict of group to value.
+        """
+        if enable is not None:
+            enable &= (1 << GROUPS) - 1
+            rising = enable & ~self.police_enable
+            for group in range(GROUPS):
+                if (rising >> group) & 1:
+                    self.police_fresh[group] = True
+            self.police_enable = enable
+        for values, target, mask in ((rates, self.police_rate, 0xFFFF),
+                                     (bursts, self.police_burst, 0xFF)):
+            if values is None:
+                continue
+            pairs = values.items() if isinstance(values, dict) else enumerate(values)
+            for group, value in pairs:
+                target[group] = value & mask
+
+    def sample_police(self, groups):
+        """Policing of a packet whose first beat is taken now."""
+        if not groups:
+            return Policing(POLICE_DROPPED)
+        shared = groups & self.police_enable
+        if not shared:
+            return Policing(POLICE_OPEN)
+        group = (shared & -shared).bit_length() - 1
+        fresh = self.police_fresh[group]
+        self.police_fresh[group] = False
+        return Policing(POLICE_CHARGED, group, self.police_rate[group],
+                        self.police_burst[group], fresh)
+
+    def police_counters(self):
+        return dict(self.police_counts)
+
+    def charge(self, packet, beats):
+        """Keep or drop every hit of a packet's beats, given as (bytes, hits, failing).
+
+        Returns one flag per hit, in the order given.
+        """
+        police = packet.police
+        hits = sum(len(found) for _, found, _ in beats)
+        packet.hits = hits
+        if police.mode == POLICE_OPEN:
+            packet.kept = hits
+            return [True] * hits
+        if police.mode == POLICE_DROPPED:
+            return [False] * hits
+
+        group = police.group
+        ceiling = police.burst * LEVEL_ONE
+        level = ceiling if police.fresh else min(self.police_level[group], ceiling)
+        decisions = []
+        for count, found, failing in beats:
+            level = min(level + police.rate * count, ceiling)
+            if failing:
+                decisions += [True] * len(found)
+                continue
+            for _ in found:
+                keep = level >= LEVEL_ONE
+                if keep:
+                    level -= LEVEL_ONE
+                decisions.append(keep)
+        self.police_level[group] = level
+
+        packet.kept = sum(decisions)
+        packet.dropped = hits - packet.kept
+        packet.policed = packet.dropped > 0
+        self.police_counts["POLICED_PACKETS"] += packet.policed
+        self.police_counts[f"DROPPED_{group}"] += packet.dropped
+        return decisions
 
     # ------------------------------------------------------------ beat rules
 
@@ -182,12 +303,18 @@ class Model:
     def tracked(self, taken):
         return taken.stream and taken.flow < self.build.flows
 
-    def accept(self, beats, generations=(0,), first_match=False):
+    def accept(self, beats, generations=(0,), first_match=False, police=None):
         """Run one packet through the flow stage and the scan."""
-        return self.enter(self.port(beats), generations, first_match)
+        return self.enter(self.port(beats), generations, first_match, police=police)
 
-    def enter(self, taken, generations=(0,), first_match=False, held=False):
-        """Class a packet at scanner entry, update its flow context and scan it."""
+    def enter(self, taken, generations=(0,), first_match=False, held=False, police=None):
+        """Class a packet at scanner entry, update its flow context and scan it.
+
+        police is the sample taken when the packet's first beat was accepted,
+        and is taken here when not given.
+        """
+        if police is None:
+            police = self.sample_police(taken.groups)
         carried = b""
         gap = False
         if self.tracked(taken):
@@ -206,7 +333,8 @@ class Model:
 
         expected = Expected(self.packets, taken.flow, taken.seq, taken.stream, taken.groups,
                             taken.payload, carried, gap, taken.oversize, taken.faults,
-                            generations=tuple(generations), first_match=first_match, held=held)
+                            generations=tuple(generations), first_match=first_match, held=held,
+                            police=police)
         self.packets += 1
         self.scan(expected)
         return expected
@@ -245,7 +373,7 @@ class Model:
         longest = max(lengths)
         field_mask = build.segment_bits - 1
         filters = [table.filters[table.map[c]] for c in range(build.classes)]
-        seen = set()
+        failing_words = self.failing_words
 
         # One hash chain per family in use, each probing the classes of its family
         chains = []
@@ -256,25 +384,55 @@ class Model:
                     stops.setdefault(lengths[c] - 1, []).append(c)
             chains.append((keyed_tables(table.keys[family]), stops))
 
+        # Hits and failing probes per beat. A window reaching before the carried
+        # bytes is not hashed here, so a failing word that only such a window
+        # reads is not seen.
+        width = build.beat_bytes
+        payload_length = len(packet.payload)
+        beats = [[min(width, payload_length - start), [], False]
+                 for start in range(0, payload_length, width)]
         for position in range(carried, len(text)):
+            beat = beats[(position - carried) // width]
             for tables, stops in chains:
                 value = 0
                 for distance in range(min(longest, position + 1)):
                     value ^= tables[distance][folded[position - distance]]
                     for c in stops.get(distance, ()):
                         segments = filters[c]
+                        hit = True
                         for j in range(8):
                             index = (value >> (FILTER_FIELD * j)) & field_mask
+                            if failing_words and (table.map[c], j,
+                                                  index >> FILTER_WORD_SHIFT) in failing_words:
+                                beat[2] = True
+                                continue
                             if not (segments[j] >> index) & 1:
-                                break
-                        else:
-                            self.candidate(packet, text, position, c, value, seen)
+                                hit = False
+                                if not failing_words:
+                                    break
+                        if hit:
+                            beat[1].append((position, c, value))
+        for beat in beats:
+            beat[1].sort(key=lambda found: found[:2])
 
-    def candidate(self, packet, text, position, class_index, value, seen):
+        # Kept hits are verified, dropped ones only feed the loose check
+        decisions = iter(self.charge(packet, beats))
+        seen = set()
+        unpoliced = set()
+        for _, found, _ in beats:
+            for position, c, value in found:
+                if next(decisions):
+                    self.candidate(packet, text, position, c, value, seen)
+                else:
+                    self.candidate(packet, text, position, c, value, unpoliced, kept=False)
+        packet.unpoliced = [m for m in packet.unpoliced if (m.record, m.end) not in seen]
+
+    def candidate(self, packet, text, position, class_index, value, seen, kept=True):
+        """Look up one hit. A dropped hit only lists its matches in packet.unpoliced."""
         build = self.build
         table = self.table
         length = build.class_lengths[class_index]
-        packet.candidates += 1
+        packet.candidates += kept
         folded_hash = (value >> FILTER_WIDTH) ^ CLASS_CONSTANT[class_index]
         bucket = folded_hash & (build.buckets - 1)
         folded_fp = (folded_hash >> 12) & 0x3FF
@@ -290,23 +448,30 @@ class Model:
                 if slot.fingerprint != (folded_fp if slot.nocase else exact_fp):
                     continue
                 hit = True
-                packet.lookups += 1
-                self.compare(packet, text, position, class_index, slot.record, seen)
+                packet.lookups += kept
+                self.compare(packet, text, position, class_index, slot.record, seen, kept)
             following = table.rows[row].next
             if following is None:
                 break
             if walked >= self.chain_limit:
-                packet.scan_error = True
+                self.flag_scan_error(packet, kept)
                 break
             row = following
             walked += 1
         if hit:
-            packet.bucket_hits += 1
+            packet.bucket_hits += kept
 
-    def compare(self, packet, text, position, class_index, record, seen):
+    @staticmethod
+    def flag_scan_error(packet, kept):
+        if kept:
+            packet.scan_error = True
+        else:
+            packet.unpoliced_error = True
+
+    def compare(self, packet, text, position, class_index, record, seen, kept=True):
         build = self.build
         if self.table.record_has_error(record):
-            packet.scan_error = True
+            self.flag_scan_error(packet, kept)
             return
         image = self.table.read_record(record)
         length = image[18]
@@ -314,7 +479,7 @@ class Model:
         group = image[21]
         if (length < 2 or length > 64 or record_class >= build.classes
                 or build.class_lengths[record_class] > length or group > 15):
-            packet.scan_error = True
+            self.flag_scan_error(packet, kept)
             return
         if record_class != class_index:
             return
@@ -344,7 +509,7 @@ class Model:
         if (record, end) in seen:
             return
         seen.add((record, end))
-        packet.matches.append(Match(
+        (packet.matches if kept else packet.unpoliced).append(Match(
             end, int.from_bytes(image[16:18], "little"), record,
             int.from_bytes(image[0:8], "little"), int.from_bytes(image[8:16], "little"), group))
 
@@ -354,9 +519,10 @@ class Model:
 # ============================================================================
 
 def report_bytes(count, overflow, gap, scan_error, oversize, length, generation, entries,
-                 held=False):
+                 held=False, policed=False):
     header = (count | (int(overflow) << 8) | (int(gap) << 9) | (int(scan_error) << 10)
-              | (int(oversize) << 11) | (int(held) << 12) | (length << 16))
+              | (int(oversize) << 11) | (int(held) << 12) | (int(policed) << 13)
+              | (length << 16))
     image = header.to_bytes(8, "little") + generation.to_bytes(8, "little")
     for sig_id, end in entries:
         image += (sig_id | (end << 16)).to_bytes(4, "little")
@@ -372,8 +538,9 @@ def parse_report(image):
         "scan_error": bool((header >> 10) & 1),
         "oversize": bool((header >> 11) & 1),
         "held": bool((header >> 12) & 1),
+        "policed": bool((header >> 13) & 1),
         "length": (header >> 16) & 0x3FFF,
-        "reserved": (header & 0xE0) | ((header >> 13) & 0x7) | (header >> 30),
+        "reserved": (header & 0xE0) | ((header >> 14) & 0x3) | (header >> 30),
         "generation": int.from_bytes(image[8:16], "little"),
         "entries": [],
     }
@@ -384,17 +551,28 @@ def parse_report(image):
 
 
 def check_report(expected, report):
-    """Return a list of differences between a parsed report and the model."""
+    """Return a list of differences between a parsed report and the model.
+
+    A loose packet is one whose kept hits the model cannot know, because a
+    filter change or a policing write met it or an earlier packet of its
+    group. Its report must list every match when unflagged, and true matches
+    only when flagged.
+    """
     problems = []
     generation = report["generation"]
     if generation not in expected.generations:
         problems.append(f"generation {generation} not in {expected.generations}")
         generation = expected.generations[0]
-    count, overflow, live = expected.report(generation)
+    if expected.loose and report["policed"]:
+        return problems + check_policed_subset(expected, report, generation)
+    every = expected.loose
+    count, overflow, live = expected.report(generation, every)
+    policed = False if every else expected.policed
+    scan_error = expected.scan_error or (every and expected.unpoliced_error)
     for name, want in (("count", count), ("overflow", overflow), ("gap", expected.gap),
-                       ("scan_error", expected.scan_error), ("oversize", expected.oversize),
-                       ("held", expected.held), ("length", len(expected.payload)),
-                       ("reserved", 0)):
+                       ("scan_error", scan_error), ("oversize", expected.oversize),
+                       ("held", expected.held), ("policed", policed),
+                       ("length", len(expected.payload)), ("reserved", 0)):
         if report[name] != want:
             problems.append(f"{name} {report[name]} expected {want}")
     entries = report["entries"]
@@ -421,6 +599,32 @@ def check_report(expected, report):
     if problems:
         want = [(m.sig_id, m.end) for m in live]
         problems.append(f"model list {want[:24]}")
+    return problems
+
+
+def check_policed_subset(expected, report, generation):
+    """A flagged report of a loose packet lists true matches only, in order, within the cap."""
+    problems = []
+    cap = 1 if expected.first_match else REPORT_CAP
+    for name, want in (("gap", expected.gap), ("oversize", expected.oversize),
+                       ("held", expected.held), ("length", len(expected.payload)),
+                       ("reserved", 0)):
+        if report[name] != want:
+            problems.append(f"{name} {report[name]} expected {want}")
+    entries = report["entries"]
+    if report["count"] > cap:
+        problems.append(f"count {report['count']} above the cap {cap}")
+    if any(reserved for _, _, reserved in entries):
+        problems.append("entry reserved bits set")
+    ends = [end for _, end, _ in entries]
+    if ends != sorted(ends):
+        problems.append(f"entries out of order {ends}")
+    pool = [(m.sig_id, m.end) for m in expected.listed(generation, every=True)]
+    for sig_id, end, _ in entries:
+        if (sig_id, end) in pool:
+            pool.remove((sig_id, end))
+        else:
+            problems.append(f"flagged entry {(sig_id, end)} is no true match")
     return problems
 
 

@@ -198,6 +198,147 @@ def case_report_round_trip():
     assert check_report(packet, parse_report(swapped))
 
 
+def police_setup(rate=0, burst=3, group=0):
+    table, model = setup([Signature(5, b"attack", group=group)])
+    model.set_police(enable=1 << group, rates={group: rate}, bursts={group: burst})
+    return table, model
+
+
+def case_police_burst():
+    table, model = police_setup()
+    open_packet = Model(SMALL, table).accept(beats_of(b"attack" * 5))
+    assert open_packet.hits == 5 and open_packet.kept == 5 and not open_packet.policed
+    packet = model.accept(beats_of(b"attack" * 5))
+    assert (packet.hits, packet.kept, packet.dropped, packet.policed) == (5, 3, 2, True)
+    assert ends(packet) == [(5, 5), (5, 11), (5, 17)], ends(packet)
+    assert [(m.sig_id, m.end) for m in packet.unpoliced] == [(5, 23), (5, 29)]
+    assert packet.candidates == 3
+    counts = model.police_counters()
+    assert counts["POLICED_PACKETS"] == 1 and counts["DROPPED_0"] == 2
+    assert model.police_level[0] == 0
+
+    # Level 0 and no refill: every later hit of the group is dropped
+    packet = model.accept(beats_of(b"attack"))
+    assert packet.kept == 0 and packet.policed and ends(packet) == []
+
+
+def case_police_refill():
+    # 8,192 level units a byte refill one candidate per 8-byte beat
+    table, model = police_setup(rate=8192, burst=1)
+    packet = model.accept(beats_of(b"attack" * 4))
+    # Hits end at 5, 11, 17 and 23, two of them in beat 2
+    assert packet.kept == 3 and packet.dropped == 1, (packet.kept, packet.dropped)
+    assert ends(packet) == [(5, 5), (5, 11), (5, 17)] and model.police_level[0] == 0
+
+    # Refills without a hit between them stop at the burst
+    model.set_police(bursts={0: 2})
+    packet = model.accept(beats_of(b"x" * 16 + b"attackattack"))
+    assert packet.kept == 2 and model.police_level[0] == 4 * 8192, model.police_level
+
+    # Partial refills across packets add up exactly
+    model.set_police(rates={0: 1})
+    packet = model.accept(beats_of(b"attack"))
+    assert packet.kept == 0 and model.police_level[0] == 4 * 8192 + 6
+    model.set_police(rates={0: 4680})
+    packet = model.accept(beats_of(b"y" + b"attack"))
+    assert packet.kept == 0 and model.police_level[0] == 65534
+    model.set_police(rates={0: 1})
+    packet = model.accept(beats_of(b"z" + b"attack"))
+    assert packet.kept == 1 and not packet.policed and model.police_level[0] == 5
+
+    # A lowered burst caps the level the next packet starts from
+    model.set_police(rates={0: 0}, bursts={0: 0})
+    packet = model.accept(beats_of(b"attack"))
+    assert packet.kept == 0 and model.police_level[0] == 0
+
+
+def case_police_fresh_and_lowest_group():
+    table, model = setup([Signature(5, b"attack", group=1), Signature(6, b"secret", group=2)])
+    model.set_police(enable=0b0100, bursts={1: 9, 2: 1})
+    packet = model.accept(beats_of(b"attack secret secret", groups=0b0110))
+    assert packet.police.group == 2 and packet.police.fresh and packet.kept == 1
+    assert ends(packet) == [(5, 5)] and packet.policed
+    packet = model.accept(beats_of(b"secret", groups=0b0010))
+    assert packet.police.mode == "open" and packet.kept == 1 and not packet.policed
+
+    # Clearing the enable keeps the level, setting it again starts at the burst
+    model.set_police(enable=0)
+    model.set_police(enable=0b0100)
+    packet = model.accept(beats_of(b"secret", groups=0b0100))
+    assert packet.police.fresh and packet.kept == 1
+    packet = model.accept(beats_of(b"secret", groups=0b0100))
+    assert not packet.police.fresh and packet.kept == 0 and packet.policed
+    counts = model.police_counters()
+    assert counts["POLICED_PACKETS"] == 2 and counts["DROPPED_2"] == 3
+
+
+def case_police_zero_bytes():
+    # A zero-byte packet is charged, so it takes the fresh start at the old burst
+    table, model = police_setup(burst=2)
+    packet = model.accept(beats_of(b""))
+    assert packet.police.fresh and packet.hits == 0 and model.police_level[0] == 2 * 65536
+    model.set_police(bursts={0: 5})
+    packet = model.accept(beats_of(b"attack" * 4))
+    assert packet.kept == 2 and packet.dropped == 2
+
+
+def case_police_empty_mask():
+    table, model = police_setup()
+    packet = model.accept(beats_of(b"attack" * 4, groups=0))
+    assert packet.police.mode == "dropped" and packet.hits == 4 and packet.kept == 0
+    assert not packet.policed and packet.candidates == 0 and packet.dropped == 0
+    assert not any(model.police_counters().values())
+    assert model.police_level[0] == 0
+
+
+def case_police_failing_word():
+    table, model = police_setup(burst=1)
+    signature = table.signatures[0]
+    physical = table.map[signature.class_index]
+    index = table.filter_index(physical, table.class_key(signature))[3]
+    model.failing_words = {(physical, 3, index >> 5)}
+    packet = model.accept(beats_of(b"attack" * 4))
+    # Every hit's beat probes the failing word, so every hit is kept, no charge
+    assert packet.kept == 4 and not packet.policed and model.police_level[0] == 65536
+    model.failing_words = set()
+    packet = model.accept(beats_of(b"attack" * 4))
+    assert packet.kept == 1 and packet.dropped == 3
+
+
+def case_police_cap_and_first_match():
+    table, model = police_setup(burst=20)
+    packet = model.accept(beats_of(b"attack" * 24))
+    count, overflow, live = packet.report(0)
+    assert (packet.kept, count, overflow, packet.policed) == (20, 16, True, True)
+    packet = model.accept(beats_of(b"attack" * 3), first_match=True)
+    count, overflow, live = packet.report(0)
+    assert (count, overflow, packet.policed) == (0, False, True)
+
+
+def case_police_report_bits():
+    table, model = police_setup(burst=1)
+    packet = model.accept(beats_of(b"attackattack"))
+    count, overflow, live = packet.report(0)
+    entries = [(m.sig_id, m.end) for m in live]
+    image = report_bytes(count, overflow, False, False, False, 12, 0, entries, policed=True)
+    report = parse_report(image)
+    assert report["policed"] and report["reserved"] == 0
+    assert check_report(packet, report) == []
+    assert check_report(packet, parse_report(report_bytes(count, overflow, False, False,
+                                                          False, 12, 0, entries)))
+
+    # A loose packet: flagged lists true matches only, unflagged lists every match
+    packet.loose = True
+    assert check_report(packet, parse_report(report_bytes(
+        1, False, False, False, False, 12, 0, [(5, 11)], policed=True))) == []
+    assert check_report(packet, parse_report(report_bytes(
+        1, False, False, False, False, 12, 0, [(5, 10)], policed=True)))
+    assert check_report(packet, parse_report(report_bytes(
+        2, False, False, False, False, 12, 0, [(5, 5), (5, 11)]))) == []
+    assert check_report(packet, parse_report(report_bytes(
+        1, False, False, False, False, 12, 0, [(5, 5)])))
+
+
 CASES = [value for name, value in sorted(globals().items()) if name.startswith("case_")]
 
 
