@@ -14,7 +14,7 @@ from scapy.layers.inet import IP, TCP
 from scapy.packet import Raw
 
 from dmsn_dram import RING_ID, DmsnDram
-from dmsn_model import Beat, Model, check_report, parse_report
+from dmsn_model import GROUPS, POLICE_COUNTERS, Beat, Model, check_report, parse_report
 from dmsn_reassembly import COUNTER_NAMES, RELEASE_DECISION_STAGE, Reassembly, Segment
 from dmsn_tables import (BUILDS, FAMILY_A, FAMILY_B, TABLE_BASES, DramImage, Table,
                          add_descriptor)
@@ -51,9 +51,11 @@ PARITY_LOG = 0x06C
 TABLE_BASE1_LO = 0x070
 TABLE_BASE1_HI = 0x074
 CACHE_RETIRED = 0x078
+POLICE_ENABLE = 0x07C
 COUNTER_BASE = 0x100
 COUNTER_HIGH_BASE = 0x300
 KEY_BASE = {FAMILY_A: 0x200, FAMILY_B: 0x280}
+POLICE_GROUP = 0x400
 
 CTRL_SCAN = 0x1
 CTRL_FIRST_MATCH = 0x2
@@ -73,7 +75,8 @@ COUNTERS = ("PACKETS_IN", "BYTES_IN", "PACKETS_OUT", "BYTES_OUT", "CANDIDATES", 
             "PROTOCOL_FAULTS", "DESCRIPTORS_DONE", "DESCRIPTORS_FAILED", "INPUT_STALLS",
             *COUNTER_NAMES, "PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD",
             "CACHE_TAG_PARITY", "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS",
-            "DRAM_BEATS", "DRAM1_READS", "DRAM1_BEATS", "DRAM1_ERRORS", "CACHE_RETIRED")
+            "DRAM_BEATS", "DRAM1_READS", "DRAM1_BEATS", "DRAM1_ERRORS", "CACHE_RETIRED",
+            *POLICE_COUNTERS)
 
 # Channel 1's base differs from channel 0's in both words
 TABLE_BASE, TABLE_BASE1 = TABLE_BASES
@@ -137,6 +140,10 @@ def filter_location(physical, segment, word):
 
 def cache_location(set_index, way, word=0):
     return (set_index << 6) | (way << 4) | word
+
+
+def police_group_value(rate, burst):
+    return (rate & 0xFFFF) | ((burst & 0xFF) << 16)
 
 
 def parse_key_status(value, filters):
@@ -221,8 +228,10 @@ class Env:
         self.errors = []
         self.cycle = 0
         self.dram_snapshot = None
+        self.expected_retired = 0
         self.ring_size = 8
         self.ring_producer = 0
+        self.police_writes = []
 
         self.queue = collections.deque()
         self.current = None
@@ -541,6 +550,39 @@ class Env:
             self.fail(f"KEY_STATUS{' ' + what if what else ''} 0x{value:08x}: {seen}, "
                       f"expected {want}")
             return None
+
+    # ---------------------------------------------------------------- policing
+
+    async def set_police(self, enable=None, rates=None, bursts=None):
+        """Write POLICE_GROUP of every group named, then POLICE_ENABLE.
+
+        The model takes each write once its response is in, so a packet whose
+        first beat is accepted while a write is out may be taken either way.
+        self.police_writes logs (first cycle, response cycle) of every write.
+        """
+        rates = dict(rates.items() if isinstance(rates, dict) else enumerate(rates or ()))
+        bursts = dict(bursts.items() if isinstance(bursts, dict) else enumerate(bursts or ()))
+        for group in sorted(set(rates) | set(bursts)):
+            rate = rates.get(group, self.model.police_rate[group])
+            burst = bursts.get(group, self.model.police_burst[group])
+            start = self.cycle
+            await self.write(POLICE_GROUP + 4 * group, police_group_value(rate, burst))
+            self.model.set_police(rates={group: rate}, bursts={group: burst})
+            self.police_writes.append((start, self.cycle))
+        if enable is not None:
+            start = self.cycle
+            await self.write(POLICE_ENABLE, enable)
+            self.model.set_police(enable=enable)
+            self.police_writes.append((start, self.cycle))
+
+    async def read_police(self):
+        """POLICE_ENABLE and the (rate, burst) of every group."""
+        enable = await self.read(POLICE_ENABLE)
+        groups = []
+        for group in range(GROUPS):
+            value = await self.read(POLICE_GROUP + 4 * group)
+            groups.append((value & 0xFFFF, (value >> 16) & 0xFF))
+        return enable, groups
 
     async def set_chain_limit(self, limit):
         await self.write(CHAIN_LIMIT, limit)
@@ -869,6 +911,7 @@ class Env:
             slot.first_cycle = self.cycle
             slot.generations = self.generations
             slot.first_match = self.first_match
+            slot.police = self.model.sample_police(beat.groups)
             self.packets_sent += 1
             self.slots.append(slot)
             self.open_slot = slot
@@ -877,7 +920,8 @@ class Env:
         if beat.last:
             slot = self.open_slot
             slot.last_cycle = self.cycle
-            slot.expected = self.model.accept(self.current, slot.generations, slot.first_match)
+            slot.expected = self.model.accept(self.current, slot.generations, slot.first_match,
+                                              slot.police)
             self.current = None
             self.open_slot = None
 
@@ -1068,13 +1112,23 @@ async def check_counters(env, values):
         "SEQUENCE_GAPS": sum(s.expected.gap for s in done),
         "OVERSIZE_PACKETS": (sum(s.expected.oversize for s in done)
                              + sum(s.taken.oversize for s in held)),
+        "POLICED_PACKETS": sum(s.report["policed"] for s in done),
         **env.reassembly.counters,
     }
+
+    # Dropped hits follow from the model only while no packet is loose
+    if not any(s.expected.loose for s in done):
+        for group in range(GROUPS):
+            sums[f"DROPPED_{group}"] = sum(
+                s.expected.dropped for s in done
+                if s.expected.police is not None and s.expected.police.group == group)
     # Bytes past the oversize cut may or may not count as taken
     if any(s.expected.oversize for s in done) or any(s.taken.oversize for s in held):
         del sums["BYTES_IN"]
     if env.dram_snapshot is not None:
         sums.update(env.dram_snapshot)
+    # Ways retire only where a test plants a stuck bit
+    sums["CACHE_RETIRED"] = env.expected_retired
     for name, want in sums.items():
         if name in values and values[name] != want:
             env.fail(f"counter {name} {values[name]} expected {want}")
