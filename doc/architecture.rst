@@ -57,7 +57,8 @@ Hash            ``dmsn_hash``        Pipeline flops
 Bloom array     ``dmsn_bloom``       9 filters x 8 segments x (2 x copies + 2) RAMs of
                                      128 x 64 bits, family and holds-bits flags,
                                      scrub pointer
-Collector       ``dmsn_collector``   Hit FIFO
+Collector       ``dmsn_collector``   Hit FIFO, flop copy of each queued beat's policing
+                                     fields, 16 group levels
 History         ``dmsn_history``     Line RAM (two read copies), packet table
 Tracker         ``dmsn_tracker``     Bucket table RAM, entries, match store
 Cache           ``dmsn_cache``       Tags, tag parity and the suspect and retired bits of
@@ -66,12 +67,14 @@ Cache           ``dmsn_cache``       Tags, tag parity and the suspect and retire
                                      and wait list per channel, completion queue, scrub
                                      pointer
 Comparator      ``dmsn_compare``     Pipeline flops
-Release         ``dmsn_release``     Reorder RAM, two report slots
+Release         ``dmsn_release``     Reorder RAM, two report slots, one policed bit per
+                                     packet tag
 Command engine  ``dmsn_command``     Descriptor prefetch buffer, one in-use flop per
                                      extension row (1,024, or 16 in the layout build)
 AXI read port   ``dmsn_axi_read``    Flops, one instance per DRAM channel
 Registers       ``dmsn_regs``        Flops, counter snapshot, key words and key
-                                     matrices of both banks
+                                     matrices of both banks, policing enable, rates
+                                     and bursts
 =============== ==================== =========================================================
 
 The record cache keeps its tags in flops, not in a RAM macro, because both
@@ -447,6 +450,81 @@ cannot give an address mixed from two values. Each port counts its own read
 requests, read beats and error beats, and both raise the one DRAM_ERROR
 cause.
 
+Policing
+========
+
+Policing spans three units. Ingress decides each packet's policing when its
+first beat is accepted and gives every beat its refill, the collector keeps
+the levels and drops hits at its output, and release puts the POLICED flag
+in the report. Nothing is added on the hit path: the refill multiply sits in
+an existing ingress stage, the level arithmetic runs when a queued beat is
+loaded, and the only policing on the emit path is a compare of the registered
+level's whole part with 0 and 1.
+
+Ingress
+-------
+
+``dmsn_ingress_police`` computes in S0, from the configuration of the accept
+cycle, the packet's mode (``POLICE_DROPPED`` for an empty mask,
+``POLICE_CHARGED`` when the mask shares a bit with POLICE_ENABLE, else
+``POLICE_OPEN``), the lowest such group as a one-hot select, and that group's
+rate and burst. The values are held for the rest of the packet. In S2 the
+beat's kept bytes are multiplied by the rate (16 x 6 bits) to give its
+refill. A group is fresh from the rise of its enable bit until a charged
+packet takes it at S3, so a segment diverted to the reassembly buffer takes
+nothing until it is released. The rise is delayed to S3 to meet the packets
+in the order they were accepted. Every beat carries ``beat_police_t`` in its
+``beat_meta_t`` down the front pipeline, which passes it through unchanged.
+
+Collector
+---------
+
+The collector queues beats as before, a beat with any hit or a last beat.
+At C0 a beat adds its refill to the refills of the unqueued beats before it
+(one saturating add of 24 bits), and a queued beat stores that sum together
+with its limit, the cap ``B`` less the sum clamped at 0, so that a later
+compare against the limit replaces the add and compare of the cap. It also
+stores the sum and limit over itself and the queued beat before it of the
+same packet, and its hit count, for a load that skips that beat. These
+fields sit in a flop copy of the hit FIFO (123 bits an entry), because the
+hit RAM answers a cycle after its read, too late for the refill.
+
+When the head beat is loaded (C1), three adds run side by side on the
+stored level of the loaded beat's group, on the level of the packet in
+flight, and on that level less the candidate being emitted in the same
+cycle, and the emission selects late. The level of the packet in flight is
+the source within a packet and for a following packet of the same group,
+whose stored level is written only at the end of the packet before. A fresh
+packet starts at its cap. The stored levels (16 x 24 bits) are written when
+a charged packet's last beat finishes.
+
+A non-last beat that would drop every hit, or that belongs to a dropped
+packet, is skipped at the load: the hit RAM reads the beat after it instead,
+with the pair refill, so the skipped beat costs no cycle. Only one beat is
+skipped a load, and the skip waits while the finishing head beat drops hits,
+so the dropped counts advance one beat a cycle. A skipped beat's ingress
+credit is returned later when two are already due in that cycle.
+
+At C2 the head beat emits while the whole part of the level is not 0, and
+its last kept candidate (whole part 1) ends the beat, so the rest of its hits
+are dropped in the cycle of that emission. A dropped or blocked beat that is
+not last sends nothing and takes no reorder slot. A last beat always sends
+its end mark. The dropped hits are registered and counted in three stages off
+the emit path (``dmsn_police_count``): 16-bit chunk counts, their sum, and
+the counter steps of POLICED_PACKETS and DROPPED_g. The policed pulse to
+release is registered one cycle after the packet's last beat finishes, at
+least three cycles before its end mark leaves the collector.
+
+Bloom array and release
+-----------------------
+
+The Bloom array registers ``bloom_collector_fail`` beside the hit vector from
+the per-segment parity failures of the beat's probes, leaving out the scrub's
+idle-cycle reads. A beat with the mark keeps every hit and spends nothing.
+Release keeps one policed bit per packet tag, written by the collector's
+pulse and cleared when the tag is freed, and reads it into header bit 13
+when the report is built.
+
 Testbench Access
 ================
 
@@ -498,7 +576,9 @@ Ingress      4       S0 arbiter (released beats first at a packet boundary),
                      carried count, tail read. S3 window compare and class,
                      hold decision, divert with refund, tag and line
                      allocation, commit suppression, tail select and shift.
-                     S4 outputs, context write and release request
+                     S4 outputs, context write and release request.
+                     Policing: mode, group, rate and burst at S0, refill
+                     multiply at S2, fresh group at S3
 Reassembly   2, 7    Flow search at ingress S1, registered to S2 and S3,
                      where the entry's fields are read from flops. Age scan
                      of one entry a cycle, with the age compare in its own
@@ -511,9 +591,10 @@ Hash         2       S1 keyed bytes of both families. S2 per-distance
 Bloom array  4       S1 map decode and address crossbar, scrub word in an idle
                      cycle. S2 RAM read. S3 bit select and parity check. S4
                      AND of eight segments, class select, validity
-Collector    5       C0 FIFO write or drop. C1 head beat read. C2 next hit and
-                     reorder slot. C3 class window gather. C4 bucket hash. C5
-                     output with skid
+Collector    5       C0 FIFO write or drop, carried refill and limit. C1 head
+                     beat read, level refill and cap, skip of a beat with no
+                     budget. C2 next hit, level compare and reorder slot. C3
+                     class window gather. C4 bucket hash. C5 output with skid
 Tracker      3       T0 accept and bucket read. T1 sixteen fingerprint
                      compares. T2 resolve, allocate, queue lookups. Results
                      reach the reorder write 3 cycles after the comparator
