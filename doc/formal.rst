@@ -801,6 +801,49 @@ one entry free failed it in step 12. A cache whose allocation takes lane
 0's channel for both lanes failed ``cache_fill_channel`` under ``pdr`` in
 10 s.
 
+Collector Policing
+==================
+
+Harness
+-------
+
+The policing harness drives the whole candidate collector of the layout
+build, with its policer and dropped-hit counter, so the hit FIFO, the flop
+copy of the policing fields, the level register, the 16 stored levels, the
+skip at the load and the emit path are the collector's own. Beats, hit
+vectors, failing marks and every policing field (mode, group, fresh start,
+burst and refill) are free in every cycle, also within one packet, and the
+tracker's ready is free. Two contracts are assumed: ingress sends a beat only
+against a credit, and release frees only reorder slots that the collector
+holds. The window bytes read back from the byte RAM are cut, because no
+property looks at a key.
+
+Properties
+----------
+
+The harness keeps two ghosts: the whole part of the head beat's level in the
+first cycle after its load, with the candidates it has emitted since, and
+whether the packet in flight has dropped a hit of a charged beat, at the end
+of a beat or by a skip. The table gives the properties, each also written as
+concurrent SVA in ``dmsn_collector_checker``.
+
+======================= ============================================== ========= =========
+Property                Statement                                      Kind      Task
+======================= ============================================== ========= =========
+``police_within_level`` A charged beat without the failing mark emits  pdr       ``level``
+                        a candidate only while it has emitted fewer
+                        than the whole part of its refilled level
+``police_flag_on_drop`` The policed pulse of a packet carries the flag pdr       ``flag``
+                        exactly when a charged beat of the packet
+                        dropped a hit
+======================= ============================================== ========= =========
+
+Both close with abc ``pdr`` alone at the layout size (16-deep FIFO, 8 hits a
+beat). The cover task (``reach``) reached a packet that takes the level of
+the one before it in step 4, and a beat that spends its level to zero, a
+skipped beat and a flagged packet in step 5. A planted fault in a copy of
+the RTL made each property fail, so neither proof is empty.
+
 Cache Parity Model
 ==================
 
