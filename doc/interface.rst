@@ -1727,7 +1727,10 @@ Otherwise                       Charged to group ``g``, the lowest bit set in
 =============================== ===============================================
 
 A charged packet is policed wholly under the rate and burst it took, also
-when the registers are written before its last beat.
+when the registers are written before its last beat. A packet with an empty
+mask is dropped also while POLICE_ENABLE is 0, because it can match no
+record, and a charged packet without payload bytes still takes its group's
+fresh start and caps its group's level at its burst.
 
 Charging rules
 --------------
@@ -1747,9 +1750,11 @@ ascending within one position. For a packet charged to group ``g`` with rate
 3. The beat's hits are then taken in order. A hit is kept while the whole
    part of ``V`` is at least 1, and ``V`` drops by 1 for each kept hit. Once
    the whole part is 0, the rest of the beat's hits are dropped.
-4. A beat in which any probe read a filter word that failed its parity check
-   (section 14.3) keeps every hit. It refills the level as in rule 2 and is
-   charged nothing.
+4. A beat in which the probe of any window that can raise a candidate read a
+   filter word that failed its parity check (section 14.3) keeps every hit,
+   also when the failing segment is written in the cycle of the read. It
+   refills the level as in rule 2 and is charged nothing. A window that
+   reaches before the carried bytes makes no probe and never marks a beat.
 5. After the packet's last beat, ``V_g = V``.
 
 Clearing bit ``g`` of POLICE_ENABLE leaves ``V_g`` as it is, and setting it
@@ -1805,4 +1810,6 @@ A held segment is charged when it enters the scanner, in scan order with the
 other packets, and not when it arrives. Dropping a hit never delays a packet,
 so the all-hit latency figure holds with policing on and off, and the
 adversarial figure of the Timing section is measured with policing off.
-A reset returns every level to 0.
+A reset returns every level to 0 and clears every fresh start, and
+POLICE_ENABLE reads 0 after it, so the first packet charged to a group after
+its enable bit is set starts at the burst.
