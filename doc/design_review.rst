@@ -298,3 +298,65 @@ DR-43  With every record in one channel, a set      minor    In the two-channel 
        sets unused                                                                                          in one channel), cache_layout (set
                                                                                                             occupancy one channel)
 ====== ============================================ ======== ============================================== ============================
+
+Policing
+========
+
+Per-group policing of candidate load was reviewed once before design work,
+together with the DRAM channels. Rows DR-44 to DR-51 are its findings, and
+their fixes are in the design and the specification (Damson-DPI Interface
+Specification, section Policing, and Damson-DPI Microarchitecture, section
+Policing). The table lists every finding.
+
+====== ============================================ ======== ============================================== ============================
+ID     Failing case                                 Severity Fix                                            Covered by
+====== ============================================ ======== ============================================== ============================
+DR-44  Only group 5 was enabled and every mask also serious  A packet is charged to the lowest group set in top_police (masks,
+       held group 0. Charging the lowest group of            both its mask and POLICE_ENABLE. Sharing a     flood_within_group)
+       the mask charged group 0, which was not               level within a group is what a per-group bound
+       policed, so a group-5 replay ran the port at          means: the specification states it, and the
+       about 3%. One flow's flood of a group also            host moves a flooding flow into a group of its
+       drained the group, and another flow's packet          own by its mask
+       of that group was flagged at its first hit
+DR-45  Keeping the first hits of a beat at the      serious  Policing runs at the collector's output. Beats top_police_figures
+       collector's input needed a count of 256 hits          are queued with every hit, each queued beat    (latency),
+       and a rank of every hit on the path into the          carries the refills of the beats without hits  top_police_latency_large, to
+       hit FIFO, two to three stages, and the large          before it, and a beat emits while the level's  p_police_latency_stream_larg
+       build's all-hit latency went from 48 to               whole part is at least 1 and drops the rest in e (sweeps with policing on),
+       about 51 cycles                                       one cycle. The dropped count for the counters  make synth slack
+                                                             is taken off the emit path
+DR-46  The per-beat loop of selecting a level,      serious  At the output the loop is one decrement a      make synth slack of the
+       refilling, capping, taking a minimum and              candidate. The refill and cap of a queued beat collector, collector unit
+       subtracting was four carry chains, about 4.5          are computed when it is loaded, and the level  tests, cover point
+       ns against a 2.5 ns clock, and a two-cycle            of the packet in flight is held in a register  police_group_forward
+       loop halved the rate of one group's beats             with write-back to the 16 levels and
+                                                             forwarding to a following packet of the same
+                                                             group
+DR-47  A packet with a level of 0.5 met an ADD      serious  Policing decides what is dropped, never what   top_police
+       under traffic. Whether the new key's bits             matches. Unflagged reports stay exact and a    (add_under_traffic,
+       reached the filter before or after its beat           flagged report lists true matches only,        writes_under_traffic)
+       decided whether a later true occurrence was           exactly those of its kept hits while no update
+       kept, and the group's level then differed             or register write meets the traffic. Register
+       for later packets. Key changes, SWAP and              writes apply from the packets whose first beat
+       register writes under traffic did the same            is accepted in the cycle after the write.
+                                                             Holding an ADD's bits until its commit was not
+                                                             taken, because only flagged reports can differ
+DR-48  A literal loaded under 16 signature IDs      serious  The bound is in candidates. The specification  top_police_figures (replay,
+       fills 16 slots with one fingerprint, so a             states the verifier's cost per candidate and   replay_sixteen_ids),
+       kept candidate costs 8 lane cycles, and a             the signature set for which the policed line-  top_police_figures_large,
+       quarter-byte replay policed at 0.5                    rate figure holds, and the 16-ID case is       top_police_replay_ids_large
+       candidates a beat cost about 1.4 verifier             measured and reported without a target
+       cycles a beat, so about 71% of beats were
+       accepted
+DR-49  A failing filter word reads as set until it  minor    A beat in which any probe read a failing word  top_police
+       is repaired, and its extra hits could use up          keeps every hit and is charged nothing         (flipped_filter_bit),
+       the level ahead of a true hit of the same                                                            collector unit tests
+       beat
+DR-50  A packet that took a burst of 64 saw its     minor    A lowered burst caps the level at the first    top_police
+       level capped at 8 by a write made during the          beat of the first packet that took the new     (writes_under_traffic)
+       packet, against the rule that a packet is             burst
+       policed wholly under its own settings
+DR-51  A replay of one byte value hits every        minor    The figure is corrected, and the tests use     top_police_large
+       position of every class, 256 hits a beat in           beats of 256 hits                              (full_beats_large)
+       the large build, not the 30 assumed
+====== ============================================ ======== ============================================== ============================

@@ -77,7 +77,8 @@ Cover points in generate loops                  Verilator counts the instances o
 Empty packets                                   A packet of zero bytes costs one idle output
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table
-                                                was committed
+                                                was committed, and so were the runs of rows 90
+                                                to 94
 Timing margin                                   The clock is met by the synthesis estimate of
                                                 the layout at the slow corner, by 8 ps in the
                                                 large build (a path inside the record cache)
@@ -188,8 +189,16 @@ Miss allowance in the unit test                 The ingress unit test drives no 
                                                 ``accept_in_miss_allowance``)
 Mutant proofs outside continuous integration    ``make mutants`` counts the rows listed in
                                                 ``MUTANT_EQUIVALENT`` as proved without running
-                                                their proofs. They were run on the release 1.3
-                                                sources with ``formal/mutants/prove.py``
+                                                their proofs. It checks only that each such
+                                                row's line is still in its file, so an edit
+                                                around an unchanged line is not seen until the
+                                                proof is run again with
+                                                ``formal/mutants/prove.py``
+Mutant rows without replacement                 Rows 2, 7, 11, 29 and 44 left the mutant table
+                                                before a row that leaves had to be replaced,
+                                                and no row stands on their logic. The texts of
+                                                rows 7 and 29 are still in the RTL, in four
+                                                and two copies
 Clear under a stream of sets                    A background clear yields the write port to
                                                 every filter set. Sets come at most one or two
                                                 per ADD, so a clear ends within a few hundred
@@ -369,11 +378,6 @@ Stalled channel and the cap                     With one channel's AR held low, 
                                                 filled first, after about 400 cycles, and the
                                                 stalled channel's list never reached its cap
                                                 at seed 43
-Second read port in layout                      ``make pnr`` lays out ``dmsn_axi_read`` with
-                                                its default parameters, the channel 0 form
-                                                with the ring path. The channel 1 form differs
-                                                only by its parameters (no ring path, six ID
-                                                bits) and is not laid out apart
 Channel compare mutant                          The model switch that compares a lookup with
                                                 the other channel's fill table ends in a
                                                 counterexample in the model, where a fill
@@ -382,13 +386,16 @@ Channel compare mutant                          The model switch that compares a
                                                 index, so the same fault changes nothing and
                                                 no test can detect it (Damson-DPI Formal
                                                 Verification, Two-Channel Model)
-Two-channel model size                          The two-channel Murphi model checks safety
-                                                with three records but liveness only with
-                                                record 0 written, one fill entry a channel and
-                                                no parity failures, because larger runs passed
-                                                five minutes. Its retried lookups may park,
-                                                where the RTL's retry waits for a free fill
-                                                entry and never parks (Damson-DPI Formal
+Two-channel model size                          The two-channel Murphi model has one fill
+                                                entry a channel and no parity failures. It
+                                                checks liveness with one written record on
+                                                each channel in a run of two records, but
+                                                with three records only while record 0 alone
+                                                is written. With records 0 and 1 written the
+                                                liveness run ends close to five minutes and
+                                                was cut once, and with all three written the
+                                                safety search was cut after more than 1.2
+                                                million states (Damson-DPI Formal
                                                 Verification, Two-Channel Model)
 Latency with unequal channels                   With channel 0 at 100 cycles and channel 1 at
                                                 400, the latency with misses is judged against
@@ -406,19 +413,40 @@ Channel index in the one-channel build          Synthesis of the small build war
                                                 read passes the end, but the index width was
                                                 not narrowed to silence the warning (``make
                                                 elab``)
-Tag flips in two-channel builds                 The top-level tag-flip cases of the parity
-                                                tests run on the small build only, because the
-                                                testbench does not model the tag layout of the
-                                                two-channel builds, whose tag keeps the
-                                                channel bit. The cache unit tests flip tags in
-                                                all three builds (``make
-                                                test-cache_parity_layout``, ``make
-                                                test-cache_parity_large``)
-Retirement counter at the end of a test         The testbench compares the DRAM read, beat and
-                                                error counters of both channels with its DRAM
-                                                models at the end of every top-level test, but
-                                                not the CACHE_RETIRED counter, which only the
-                                                stuck-bit case and the cache unit tests check
+Tag flips in the layout build                   Top-level tag flips run on the small and large
+                                                builds, and in the large build they cover tag
+                                                bit 0, the channel bit, on lines of both
+                                                channels (``make
+                                                test-top_parity_cache_large``). The layout
+                                                build flips tags only in the cache unit tests
+                                                (``make test-cache_parity_layout``)
+Retirement counter left unchecked               CACHE_RETIRED must read 0 at the end of every
+                                                top-level test that ends with the counter
+                                                check, and 1 in the stuck-bit case. Cases that
+                                                finish with the counter check off, as several
+                                                figure and parity cases do, do not compare it
+Waiting pool index                              The large build's waiting pool holds 160
+                                                entries behind 8-bit indices, so synthesis
+                                                warns that ``wait_lookup_q`` and
+                                                ``wait_next_q`` are read with an index that
+                                                can pass the end. The bound checker asserts
+                                                that every index a lookup joins at, every
+                                                replayed entry, the head and tail of every
+                                                valid fill and the link of every waiting entry
+                                                that is not a tail stay below the pool size,
+                                                and the cache tests pass with these
+                                                assertions. An index past the end is read only
+                                                in a cycle in which no replay is taken, from
+                                                the head of a fill slot never written, and the
+                                                value read is not used. The warning stays. The
+                                                bound is checked in simulation and not proved
+Full waiting pool at the top level              Only the cache unit case ``wait_pool_full``
+                                                fills the waiting pool. The fill-rate figure
+                                                test uses at most 128 of the 160 entries with
+                                                both channels and 67 with one (``make
+                                                test-top_channel_figures_large``), because its
+                                                lookups are spread over 16,384 records and few
+                                                of them merge onto a fill in flight
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided

@@ -253,7 +253,9 @@ beats awaiting candidates
 Bare end mark of a packet without hits      collector (empty_beats)                      ``end_mark``
 Miss merged into an outstanding fill, one   cache (merged_misses), top_corners           ``miss_merged``
 read of a line outstanding at a time        (miss_merged_into_fill)
-Every fill entry of a channel in use        cache (fill_table_full)                      ``fill_table_full``
+Every fill entry of a channel in use, and   cache (fill_table_full,                      ``fill_table_full``
+a lookup of another record taking no entry  lookup_at_install_start_full_table)
+in the cycle a fill's replay starts
 Invalidate of a line a tracker entry waits  cache (invalidate_racing_fill), top_command  ``invalidate_waited_line``
 on                                          (delete_in_flight), top_corners
                                             (delete_during_fill)
@@ -639,6 +641,19 @@ Tag entry failing on a lookup neither hits  cache_parity (tag_parity_on_lookup, 
 nor stays valid, counted once per lane,     tag_parity_other_way, tag_parity_both_lanes,
 also a failing way beside the hit way, and  tag_parity_replay_and_invalidation),
 replays and invalidations check their set   top_parity_cache (tag_flip)
+Tag entries of lines of both channels       top_parity_cache_large                       ``tag_failure_on_lookup``
+flipped in tag bit 0 (the channel bit), a   (tag_flip_both_channels)
+middle and the top tag bit, the valid bit
+and the parity bit: the line carries the
+record's tag, the record of the other
+channel at the same index misses and is
+read from its own channel, and the target
+is fetched again
+Single tag flips under random traffic,      top_parity_cache_large                       ``tag_failure_on_lookup``, ``scrub_tag_failure``
+alternating the channels, each found at its (tag_flips_under_traffic)
+line by a lookup or the scrub with no
+failure reported at another line, and every
+report checked
 Hit failing data parity dropped, its line   cache_parity (data_parity_retry),            ``data_failure_retried_from_fill``
 invalidated and the lookup answered from a  top_parity_cache (data_flip_refetch)
 new fill, on either lane
@@ -657,6 +672,9 @@ CACHE_RETIRED giving the set and way. Each
 failing hit is answered from a new fill
 with a correct report and no scan error,
 and later lookups use the set's other ways
+CACHE_RETIRED at 0 at the end of every      every top-level test that ends with the      --
+top-level test that checks its counters,    counter check, top_parity_cache
+and at 1 in the stuck-bit case              (stuck_data_bit)
 A set with all four ways retired installs   cache_parity                                 ``way_retired``
 nothing, and its lookups are served from
 their fills
@@ -797,15 +815,19 @@ Miss on a full channel parked on its wait   cache, top_channels_large (full fill
 list, both lanes parking in one cycle,
 while hits and the other channel's misses
 go on (DR-40)
-Parked lookup re-entering when its channel  cache, top_channels_large (full fill table)  ``reentry_hits``, ``reentry_merges``,
-frees an entry, then hitting, merging or                                                 ``reentry_allocates``
-allocating the freed entry
-Lookup merging onto a fill in the cycle its cache, top_channels_large (lookup at         ``merge_at_install_start``
-install starts, served in the extended walk install)
+Parked lookup re-entering when its channel  cache (lookup_beside_reentry),               ``reentry_hits``, ``reentry_merges``,
+frees an entry, then hitting, merging or    top_channels_large (full fill table)         ``reentry_allocates``
+allocating the freed entry ahead of a new
+lookup of its channel
+Lookup merging onto a fill in the cycle its cache (lookup_at_install_start),             ``merge_at_install_start``
+install starts, served in the extended walk top_channels_large (lookup at install)
 (DR-41)
-Invalidation in the cycle a fill's install  cache                                        ``invalidation_at_install_start``
+Invalidation in the cycle a fill's install  cache (invalidate_at_install_start)          ``invalidation_at_install_start``
 starts: the fill not installed, its waiters
 served with its data
+Records at one index of both channels in    cache (same_index_on_both_channels)          --
+flight at once, each lookup joining only
+its own channel's fill (DR-41)
 Two lookups of one cold line back to back,  cache, top_channels_large (back-to-back cold ``miss_merged``
 and on both lanes, on each channel: one     lookups)
 read and one way (DR-41)
@@ -827,9 +849,72 @@ records of one channel reach every set      top_channel_figures_large (fill rate
 Fill rates with their breakdown of fills in top_channel_figures_large (fill rates)       --
 flight, parked lookups and busy tracker
 entries (DR-40, DR-42)
+Every entry of the waiting pool in use, one cache, cache_layout, cache_large             ``wait_pool_full``
+for each held fill of every channel and the (wait_pool_full)
+rest taken by merged lookups: new lookups
+held at the input, the last entry used, and
+every lookup answered from its one read
 Latency with misses within 48 cycles plus   top_figures (latency_miss),                  --
 two DRAM latencies in both builds, also     top_figures_large (latency_miss),
 with channels at 100 and 400 cycles         top_channel_figures_large
+=========================================== ============================================ ===========================================
+
+Policing
+--------
+
+The table covers per-group policing (specification section 16).
+
+=========================================== ============================================ ===========================================
+Feature                                     Tests                                        Cover points
+=========================================== ============================================ ===========================================
+Packet charged to the lowest group set in   top_police (masks, interleaved_groups),      ``cover_dropped_packet``,
+both its mask and POLICE_ENABLE, a mask     ingress, collector                           ``cover_open_packet``
+whose lowest group is not enabled, an empty
+mask dropped with no flag or count, an open
+packet (DR-44)
+Hits beyond the level dropped in collector  top_police_large (full_beats_large),         ``police_exceed_by_one``,
+order, exceeding the level by one, by many  top_police (full_beats), collector           ``police_drop_whole_beat``
+and by all in 256-hit beats (DR-51)
+Refills of beats without hits carried by    top_police (full_beats, interleaved_groups), ``police_refill_across_beats``
+the next queued beat, across beats and      collector
+packets, capped at the burst
+Level of the packet in flight forwarded to  collector, top_police (interleaved_groups)   ``police_group_forward``
+a following packet of the same group
+(DR-46)
+A non-last beat with no budget skipped at   collector, top_police_figures (replay)       ``police_skip_beat``,
+the load, costing no cycle (DR-45)                                                       ``police_skip_at_packet_end``
+Enable, rate and burst writes under         top_police (writes_under_traffic), ingress,  ``police_fresh_start``,
+traffic: packets after the write's response regs                                         ``cover_fresh_packet``,
+exact, a lowered burst capping the level at                                              ``cover_charged_after_fresh``
+the first packet that took it, enabling
+starting at the burst (DR-47, DR-50)
+POLICED flag in the report header, first-   top_police (first_match_policed,             ``report_policed_flag``,
+match mode and the 16-match cap on a        first_match_and_cap), release                ``cover_top_policed_report``
+policed packet
+A packet whose hits were all dropped        top_police (masks, zero_byte_packet)         ``rate_match_lowered``
+lowered in the rate match, a zero-byte
+packet
+Held segment charged when it enters the     top_police (held_segment)                    --
+scanner
+Beat that read a failing filter word keeps  top_police (flipped_filter_bit), collector,  ``police_failing_beat``,
+every hit and spends nothing (DR-49)        bloom_parity                                 ``beat_failing_to_collector``
+ADD under traffic with policing on:         top_police (add_under_traffic)               --
+unflagged reports exact, flagged reports
+true matches only (DR-47)
+Reset under policing from a random start,   top_police (reset_under_policing)            --
+an access in the first cycle after reset,
+levels back to 0
+POLICED_PACKETS and DROPPED_g against the   top_police (every case), top_police_figures, --
+model, CANDIDATES of kept hits only         top_police_figures_large
+Policed suffix replay at line rate, the     top_police_figures,                          --
+replay under 16 signature IDs, the line-    top_police_figures_large,
+rate workload policed at four times its     top_police_replay_ids_large,
+density, and the all-hit latency sweeps     top_police_line_rate_large,
+with policing on (DR-45, DR-48)             top_police_latency_large,
+                                            top_police_latency_stream_large
+No beat emits more candidates than the      make formal (police_level, police_flag,      --
+whole part of its level, and a packet that  police_reach)
+lost a hit is flagged
 =========================================== ============================================ ===========================================
 
 Timing Figures
@@ -892,6 +977,7 @@ Checker                     Cover point                                   Hit wh
 \                           ``invalidate_returned_fill``                  An invalidation turns a returned fill stale before it
                                                                           is installed
 \                           ``fill_table_full``                           No fill entry is free
+\                           ``wait_pool_full``                            No entry of the waiting pool is free
 \                           ``fill_error``                                A fill holds an error response
 \                           ``tag_failure_on_lookup``                     A lookup lane finds a tag entry of its set failing
 \                           ``data_failure_retried_from_fill``            A retried lookup that missed reaches the comparator
@@ -1052,6 +1138,22 @@ Checker                     Cover point                                   Hit wh
 ``dmsn_top_checker``        ``cover_top_held_report``                     A report with the held flag leaves
 \                           ``cover_top_release_ahead_of_input``          A released packet is scanned while input waits
 ``dmsn_regs_checker``       ``reassembly_turned_off``                     A CTRL write clears REASSEMBLY
+``dmsn_collector_checker``  ``police_exceed_by_one``                      A charged beat's hits exceed its level by one
+\                           ``police_drop_whole_beat``                    A charged beat drops every hit
+\                           ``police_refill_across_beats``                A queued beat carries the refill of an unqueued beat
+\                           ``police_group_forward``                      A packet takes the level of the packet before it, of
+                                                                          its group
+\                           ``police_fresh_start``                        A fresh packet starts at its burst
+\                           ``police_failing_beat``                       A charged beat with the failing mark keeps its hits
+\                           ``police_skip_beat``                          A load skips a charged beat with no budget
+\                           ``police_skip_at_packet_end``                 A skip is taken as the packet before it ends
+``dmsn_bloom_checker``      ``beat_failing_to_collector``                 A beat reaches the collector with the failing mark
+``dmsn_ingress_checker``    ``cover_dropped_packet``                      A packet with an empty mask is accepted
+\                           ``cover_open_packet``                         A packet with no enabled group in its mask is accepted
+\                           ``cover_fresh_packet``                        A charged packet takes a fresh group
+\                           ``cover_charged_after_fresh``                 A charged packet starts from its group's stored level
+``dmsn_release_checker``    ``report_policed_flag``                       A report header carries the policed bit
+``dmsn_top_checker``        ``cover_top_policed_report``                  A report with the POLICED flag leaves
 =========================== ============================================= =======================================================
 
 Directed Cover Points
