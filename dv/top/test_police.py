@@ -242,6 +242,56 @@ async def interleaved_groups(dut):
 
 
 # ============================================================================
+# A flooding flow in a shared group
+# ============================================================================
+
+@cocotb.test()
+async def flood_within_group(dut):
+    env = await start(dut, signature_set(build_of(dut)))
+    build = env.build
+    width = build.beat_bytes
+    shared = 5
+    own = 2
+
+    # One candidate a beat, so a level drained by the flood refills in whole steps
+    rate = CANDIDATE // width
+    await env.set_police(enable=(1 << own) | (1 << shared), rates={own: rate, shared: rate},
+                         bursts={own: 16, shared: 16})
+    flood, steady = 70, 71
+    prime(env, flood, RUN * max(build.class_lengths))
+    flood_payload = RUN * 4 * width
+    steady_payload = b"attackxy" + filler(7 * width, 3)
+
+    # Flood and steady packets alternate in the shared group
+    shared_pairs = [(send(env, flood_payload, charged(shared), flood),
+                     send(env, steady_payload, charged(shared), steady)) for _ in range(10)]
+
+    # The flood's mask now names the lower group as well, or that group alone
+    moved_pairs = []
+    for index in range(10):
+        mask = charged(own) | (1 << shared) if index % 2 == 0 else charged(own)
+        moved_pairs.append((send(env, flood_payload, mask, flood),
+                            send(env, steady_payload, charged(shared), steady)))
+    await settle(env)
+
+    for flooding, plain in shared_pairs:
+        intend(env, flooding, hits=4 * width * build.classes, policed=True, group=shared)
+        intend(env, plain, policed=True, group=shared)
+        if not slot_of(env, plain).report["policed"]:
+            raise AssertionError(f"packet {plain}: not flagged while the flood shares its group")
+    for flooding, _ in moved_pairs:
+        intend(env, flooding, hits=4 * width * build.classes, policed=True, group=own)
+
+    # The last shared steady packet refilled the level with its own filler
+    for _, plain in moved_pairs:
+        intend(env, plain, policed=False, group=shared)
+        report = slot_of(env, plain).report
+        found = {sig for sig, _, _ in report["entries"]}
+        if report["policed"] or not {1, 2} <= found:
+            raise AssertionError(f"packet {plain}: flood moved out, report {report}")
+
+
+# ============================================================================
 # Masks
 # ============================================================================
 
