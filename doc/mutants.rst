@@ -88,11 +88,19 @@ First draw                                            1 to 27     25
 Placed on the lines of rows 28, 72, 75 and 74         90, 92 to   4
                                                       94
 ``--file rtl/back/dmsn_cache_fills.sv cache:1:cache`` 91          1
+``--since`` 1.5 on the collector, for row 61          95          1
+``--since`` 1.5: collector 6, ingress 1               96 to 102   7
+``--since`` 1.5: regs 1, release 1, bloom 1           103 to 105  3
 ===================================================== =========== ============
 
 The register counts of the 1.1 and 1.4 draws gave one row, not two. The five
 lines of the register file that qualified after 1.1 were all data lines, so
 the control half of that count found no candidate.
+
+The draws of rows 96 to 105 took one ``--file`` each, two rows from each
+of ``dmsn_police.sv``, ``dmsn_police_count.sv`` and the collector's own
+changed lines and one from each other file. A draw of one row takes a control
+line, so seven of these ten rows are control rows and three are data rows.
 
 Running
 =======
@@ -222,6 +230,44 @@ unfinished register edits, failed seven cases of the ``regs`` test with and
 without row 93, which is why the rows were run again on the committed
 sources. The table now holds 82 rows.
 
+Release 1.6 rewrote the end of a packet in the collector for the beats that
+policing stops early, and row 61's line
+(``assign packet_end = emit && head_entry.last && !hit_more;``) is gone. Row
+95 was drawn in its place from the changed lines of the collector with
+``python3 scripts/mutants.py draw --since 1210800 --file
+rtl/front/dmsn_collector.sv collector:1:collector``, which took the line that
+replaced it (``assign packet_end = beat_done && head_entry.last;``). Rows 96
+to 105 were drawn on the other policing lines of release 1.6 with
+``--since 1210800`` and one ``--file`` a draw. The collector unit gave rows
+from ``dmsn_police.sv``, ``dmsn_police_count.sv`` and its own changed lines,
+and the ingress, register, release and filter units gave one row each from
+``dmsn_ingress_police.sv``, ``dmsn_regs_police.sv``, the policed flag of
+``dmsn_release.sv`` and the failing-beat mark of ``dmsn_bloom.sv``. The
+header bit that egress sends is a port connection, which is not a candidate,
+and both candidates of the policed flag are control lines.
+
+The eleven rows were committed before any of them ran. They were then run
+with ``python3 scripts/mutants.py run --jobs 2 --ids 95 96 97 98 99 100 101
+102 103 104 105`` on an export of the committed sources, on which the
+unmutated ``collector``, ``ingress``, ``regs``, ``release`` and
+``bloom_parity`` tests pass. Nine rows were killed. Rows 95, 98, 100 and 101
+fail 18 or all 19 of the collector cases. Row 96 resets the open-packet flag
+of the policing levels to 1 and fails four policing cases
+(``police_exceed_by_one``, ``police_exceed_by_many``,
+``police_group_forwarding`` and ``police_fresh_start``). Row 97 fails ten of
+the policing cases. Row 102 passes every ingress case but fails the checker
+assertion ``fresh_follows_enable_rise``. Row 103 fails
+``read_write_and_strobes``, ``police_registers`` and ``police_write_timing``.
+Row 105 fails 14 of the 15 ``bloom_parity`` cases and the filter checker's
+assertion on the mark. Rows 99 and 104 survived and were proved equivalent
+(below). Every line of the 92 rows that the table now holds is found in the
+release 1.6 sources. Of these rows, 14 are proved equivalent and 2 are
+waived. The 48 rows of the collector, ingress, register, release and filter
+units, which release 1.6 changed, were then run on the same export with
+``python3 scripts/mutants.py run collector ingress regs release bloom --jobs
+2`` and the waived and proved rows of the Makefile. All of them passed, 41
+killed and 7 counted as proved.
+
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
 2 waived.
@@ -299,7 +345,6 @@ Id   Test       Line                                      Outcome
 58   ingress    ``front/dmsn_rate_match.sv:92``           Equivalent, proved
 59   ingress    ``front/dmsn_rate_match.sv:173``          Killed
 60   collector  ``front/dmsn_collector.sv:253``           Killed
-61   collector  ``front/dmsn_collector.sv:249``           Killed
 62   release    ``back/dmsn_egress.sv:560``               Killed
 63   release    ``back/dmsn_egress.sv:567``               Killed
 64   tracker    ``back/dmsn_tracker_entries.sv:430``      Equivalent, proved
@@ -333,6 +378,18 @@ Id   Test       Line                                      Outcome
 92   cache      ``back/dmsn_cache.sv:294``                Killed
 93   regs       ``control/dmsn_regs.sv:461``              Killed
 94   regs       ``control/dmsn_regs.sv:101``              Equivalent, proved
+95   collector  ``front/dmsn_collector.sv:290``           Killed
+96   collector  ``front/dmsn_police.sv:128``              Killed
+97   collector  ``front/dmsn_police.sv:311``              Killed
+98   collector  ``front/dmsn_police_count.sv:78``         Killed
+99   collector  ``front/dmsn_police_count.sv:31``         Equivalent, proved
+100  collector  ``front/dmsn_collector.sv:225``           Killed
+101  collector  ``front/dmsn_collector.sv:302``           Killed
+102  ingress    ``front/dmsn_ingress_police.sv:126``      Killed (checker assertion)
+103  regs       ``control/dmsn_regs_police.sv:85``        Killed
+104  release    ``back/dmsn_release.sv:87``               Equivalent under the flag
+                                                          order, proved
+105  bloom      ``front/dmsn_bloom.sv:456``               Killed
 ==== ========== ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
@@ -385,6 +442,7 @@ Id   Reason                                                            Replaced 
 30   Fill count update moved into the fill table of a channel, where   91
      only a port connection carries the replay's last beat
 44   Append-room compare rewritten by the reassembly count sums        --
+61   Packet end rewritten for the beats that policing stops early      95
 72   Room check of a retried lookup reworded for the channel wait      92
      lists
 74   Counter check rewritten for the two counter banks                 94
@@ -419,10 +477,16 @@ with the same reads on mutant 5, which the window test kills, failed on the
 window history register, so the flow does see a one-line change. The table
 gives the proofs, run with 8 eqy jobs unless stated below. Row 94 changes the
 elaboration check of ``dmsn_regs`` that keeps the counters within the two
-banks of 32. The check holds with either compare for the package's 36
+banks of 32. The check holds with either compare for the package's 53
 counters, so both sides build the same logic and every partition is proved.
-It was proved with 2 jobs on the committed release 1.5 sources, beside other
-runs on the same 8 cores. Row 74's proof left the table with its row.
+Row 74's proof left the table with its row.
+
+Proofs 57, 89 and 94 were run again on the committed release 1.6 sources with
+``python3 formal/mutants/prove.py --jobs 2 57 94 89``, beside other runs on
+the same 8 cores, because the file lists of the ingress and register units
+now hold ``dmsn_ingress_police.sv`` and ``dmsn_regs_police.sv``. The
+policing registers and counters raise the partitions of the register block
+from 8,222 to 12,147. The tables give the times of these runs.
 
 ==== ===================== ============================ ========== ====== ==========
 Id   Module                Configuration                Partitions Result Time
@@ -433,8 +497,9 @@ Id   Module                Configuration                Partitions Result Time
 58   ``dmsn_rate_match``   ``formal/mutants/m58.eqy``   --         PASS   under 1 min
 81   ``dmsn_cache``        ``formal/mutants/m81.eqy``   19,726     PASS   32 min
 83   ``dmsn_cache``        ``formal/mutants/m83.eqy``   19,726     PASS   18 min
-89   ``dmsn_regs``         ``formal/mutants/m89.eqy``   8,222      PASS   37 min
-94   ``dmsn_regs``         ``formal/mutants/m94.eqy``   8,222      PASS   20 min 19 s
+89   ``dmsn_regs``         ``formal/mutants/m89.eqy``   12,147     PASS   27 min 26 s
+94   ``dmsn_regs``         ``formal/mutants/m94.eqy``   12,147     PASS   27 min 2 s
+99   ``dmsn_police_count`` ``formal/mutants/m99.eqy``   372        PASS   11 s
 ==== ===================== ============================ ========== ====== ==========
 
 Mutant 81 raises the bound of the allocation loop of a fill table from ``<``
@@ -446,6 +511,12 @@ small build, whose tests do not run them. Both are proved on the layout
 build, which has two channels as the large build of row 89's test does.
 Mutant 83 was proved with 8 eqy jobs and mutants 81 and 89 with 2 each, beside
 other runs on the same 8 cores.
+
+Mutant 99 turns the elaboration check of the policing counts, which keeps
+the hits of a beat below one counter step, from ``>=`` into ``>``. The builds
+have 256, 64 and 8 hits a beat against a step of 512, so the check passes
+with either compare and both sides build the same logic. It is proved on the
+small build, which the row's test runs, with 2 jobs.
 
 Mutants 55 and 58 turn a ``>`` into ``>=`` in front of a subtraction whose
 result is then zero in the equal case either way (the saturated unpaid total
@@ -495,6 +566,23 @@ ghost copy of the original count (``formal/mutants/wait_ghost.sv`` and
 original one mapped as above. Each job fails on the unmutated file, which
 shows that it checks the count.
 
+Mutant 104 sets a tag's policed flag when the tag is freed, where the
+original clears it. The flag is read only when egress builds the report
+header, and the collector writes the flag of every packet after the packet's
+tag is taken and before its report, which the release checker asserts
+(``report_reads_policed_flag``) in every testbench that holds the release
+unit. A release test case that reaches the difference therefore fails that
+assertion with the original too, so no case can kill the row. The SymbiYosys
+job ``formal/mutants/m104.sby`` proves, from reset and by k-induction in the
+small build, that every flag written since its tag was last freed equals the
+collector's value and that every report header reads the value the original
+reads. Its harness (``formal/mutants/policed_ghost.sv``) assumes only that a
+report's tag was written since it was last freed, which the checker's order
+implies. Without that assumption a bounded run finds a report that reads the
+mutant's set flag 12 cycles after reset, while the original passes the same
+run to 20 cycles. A copy that writes the inverted flag fails the job, which
+shows that the job checks the written value.
+
 The table gives these proofs.
 
 ==== ======================== ============================ ========== ===========
@@ -502,8 +590,9 @@ Id   Module                   Configuration                Result     Time
 ==== ======================== ============================ ========== ===========
 47   ``dmsn_reassembly``      ``formal/mutants/m47.sby``   PASS       1 s
 48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   PASS       1 s
-57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   PASS       under 1 min
+57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   PASS       under 1 s
 64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``   PASS       under 1 min
+104  ``dmsn_release`` small   ``formal/mutants/m104.sby``  PASS       1 s
 ==== ======================== ============================ ========== ===========
 
 Waivers
@@ -544,10 +633,11 @@ File                                Contents
 ``formal/mutants/prove.py``         Mutated copies and the eqy or SymbiYosys runs of
                                     proved rows
 ``formal/mutants/mN.eqy``           Gold and gate reads and strategies of mutant N
-``formal/mutants/mN.sby``           Proof job of mutant N, a changed reset value
+``formal/mutants/mN.sby``           SymbiYosys job of mutant N
 ``formal/mutants/after_reset.sv``   Reassembly outputs after reset, used by the
                                     ``.sby`` jobs of rows 47 and 48
 ``formal/mutants/wait_ghost.sv``    Original wait count of row 64
 ``formal/mutants/gap_ghost.sv``     Original gap count of row 57
+``formal/mutants/policed_ghost.sv`` Collector's policed flags, used by row 104
 ``dv/unit/hash/test_hash.py``       Hash test, including ``idle_after_reset``
 =================================== ====================================================
