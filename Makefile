@@ -80,6 +80,7 @@ COVERAGE_TIMEOUT ?= 3600
 
 # The longest tests, longest first, are started ahead of the others
 COVERAGE_FIRST ?= top_parity_figures_large top_rate_match_large top_rate_match_stream_large \
+                  top_police_latency_large top_police_latency_stream_large top_police_figures \
                   top_reassembly_figures top_reassembly_random_large top_rate_match \
                   top_rate_match_stream top_attack_large top_parity_figures \
                   top_reassembly_figures_reordered_large top_reassembly_random top_parity

@@ -129,7 +129,7 @@ async def swap_signatures(env, old, new):
     await env.backdoor()
 
 
-async def sweep_form(env, seed, form, signatures, workload):
+async def sweep_form(env, seed, form, signatures, workload, police=False):
     wall = time.time()
     build = env.build
     rng = random.Random()
@@ -151,12 +151,15 @@ async def sweep_form(env, seed, form, signatures, workload):
     beyond = set(outside(env, terms))
     inside_over = [index for index in over if index not in beyond]
     held = sum(slot.held for slot in env.done[first:])
+    flagged = sum(slot.report["policed"] for slot in env.done[first:]) if police else 0
+    predicted = sum(slot.expected.policed for slot in env.done[first:]) if police else 0
     print(f"RATE_MATCH_LATENCY_SEED build={build.name} form={form} seed={seed} "
           f"max={latencies[worst]} mean={sum(latencies) / len(latencies):.1f} "
           f"min={min(latencies)} over={len(over)} over_in_condition={len(inside_over)} "
           f"bound={LATENCY_HIT} packets={len(slots)} outside_condition={len(beyond)} "
           f"max_2c_plus_r={max(2 * c + r for c, r in terms)} misses={misses} held={held} "
           f"worst {packet_text(slots[worst], latencies[worst], terms[worst], worst)} "
+          f"{f'flagged={flagged} model_flagged={predicted} ' if police else ''}"
           f"wall={time.time() - wall:.0f}s")
     for index in (inside_over + [index for index in over if index in beyond])[:6]:
         where = "outside" if index in beyond else "within"
@@ -172,21 +175,34 @@ async def sweep_form(env, seed, form, signatures, workload):
         failures.append(f"{form} seed {seed}: {len(over)} packets above {LATENCY_HIT} cycles "
                         f"({len(inside_over)} within the condition), worst "
                         f"{packet_text(slots[worst], latencies[worst], terms[worst], worst)}")
-    return (latencies[worst], worst, len(over), len(inside_over), len(beyond)), failures
+    if predicted:
+        failures.append(f"{form} seed {seed}: the model flags {predicted} packets")
+    if flagged:
+        failures.append(f"{form} seed {seed}: {flagged} reports flagged")
+    return (latencies[worst], worst, len(over), len(inside_over), len(beyond), flagged), failures
 
 
-async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS):
+async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS, police=None,
+                        summary=None):
     """The release 1.1 latency packets of every workload seed, in each traffic form.
 
     One environment runs every seed, and the signatures are swapped between
     seeds by backdoor. A reset per seed would spend more time on the start-up
     clear than on the traffic. Packets are numbered from 0 in each form.
+
+    police gives POLICE_ENABLE and the rates and bursts of the groups, written
+    before the first seed, and every report must then be unflagged. summary,
+    when given, takes the worst latency, its seed and the flagged reports of
+    each form before the failures of the seeds are raised.
     """
     wall = time.time()
     build = build_of(dut)
     env = await start(dut, input_pause=0.0, output_pause=0.0, latency=LATENCY_DRAM,
                       watchdog_cycles=len(seeds) * len(forms) * 40 * LATENCY_PACKETS)
     env.saturate = True
+    if police is not None:
+        enable, rates, bursts = police
+        await env.set_police(enable=enable, rates=rates, bursts=bursts)
     scrubs_before = await env.counters(("FILTER_SCRUBS", "CACHE_SCRUBS"))
     results = {form: {} for form in forms}
     failures = []
@@ -199,7 +215,7 @@ async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS):
         workload = rng.getstate()
         for form in forms:
             results[form][seed], problems = await sweep_form(env, seed, form, signatures,
-                                                             workload)
+                                                             workload, police is not None)
             failures += problems
 
     # The scrubs are on from reset, so the sweep is also the figure with them on
@@ -214,15 +230,20 @@ async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS):
     for form in forms:
         seed = max(results[form], key=lambda s: results[form][s][0])
         worst, packet = results[form][seed][:2]
-        over, inside_over, beyond = (sum(result[field] for result in results[form].values())
-                                     for field in (2, 3, 4))
+        over, inside_over, beyond, flagged = (
+            sum(result[field] for result in results[form].values()) for field in (2, 3, 4, 5))
         print(f"RATE_MATCH_LATENCY build={build.name} form={form} seeds={len(seeds)} "
               f"max={worst} worst_seed={seed} worst_packet={packet} over={over} "
               f"over_in_condition={inside_over} outside_condition={beyond} "
               f"bound={LATENCY_HIT} filter_scrubs={scrubs['FILTER_SCRUBS']} "
-              f"cache_scrubs={scrubs['CACHE_SCRUBS']} wall={time.time() - wall:.0f}s")
-        figure(f"rate_match_latency_{form}_{build.name}",
-               f"{worst} cycles, worst of seeds {seeds[0]} to {seeds[-1]}")
+              f"cache_scrubs={scrubs['CACHE_SCRUBS']} "
+              f"{f'police=on flagged={flagged} ' if police is not None else ''}"
+              f"wall={time.time() - wall:.0f}s")
+        if summary is not None:
+            summary[form] = (worst, seed, flagged)
+        if police is None:
+            figure(f"rate_match_latency_{form}_{build.name}",
+                   f"{worst} cycles, worst of seeds {seeds[0]} to {seeds[-1]}")
     if failures:
         raise AssertionError(f"{len(failures)} failures, first: {failures[0]}")
 

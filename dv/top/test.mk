@@ -267,3 +267,57 @@ top_channel_figures_TOP    := dmsn_top_small
 top_channel_figures_DIR    := dv/top
 top_channel_figures_MODULE := test_channel_figures
 top_channel_figures_FILES  := dv/top/small.f
+
+TESTS += top_police
+top_police_TOP    := dmsn_top_small
+top_police_DIR    := dv/top
+top_police_MODULE := test_police
+top_police_FILES  := dv/top/small.f
+
+TESTS += top_police_large
+top_police_large_TOP    := dmsn_top_large
+top_police_large_DIR    := dv/top
+top_police_large_MODULE := test_police_large
+top_police_large_FILES  := dv/top/large.f
+
+TESTS += top_parity_cache_large
+top_parity_cache_large_TOP    := dmsn_top_large
+top_parity_cache_large_DIR    := dv/top
+top_parity_cache_large_MODULE := test_parity_cache_large
+top_parity_cache_large_FILES  := dv/top/large.f
+
+TESTS += top_police_figures
+top_police_figures_TOP    := dmsn_top_small
+top_police_figures_DIR    := dv/top
+top_police_figures_MODULE := test_police_figures
+top_police_figures_FILES  := dv/top/small.f
+
+TESTS += top_police_figures_large
+top_police_figures_large_TOP    := dmsn_top_large
+top_police_figures_large_DIR    := dv/top
+top_police_figures_large_MODULE := test_police_figures_large
+top_police_figures_large_FILES  := dv/top/large.f
+
+TESTS += top_police_replay_ids_large
+top_police_replay_ids_large_TOP    := dmsn_top_large
+top_police_replay_ids_large_DIR    := dv/top
+top_police_replay_ids_large_MODULE := test_police_replay_ids_large
+top_police_replay_ids_large_FILES  := dv/top/large.f
+
+TESTS += top_police_line_rate_large
+top_police_line_rate_large_TOP    := dmsn_top_large
+top_police_line_rate_large_DIR    := dv/top
+top_police_line_rate_large_MODULE := test_police_line_rate_large
+top_police_line_rate_large_FILES  := dv/top/large.f
+
+TESTS += top_police_latency_large
+top_police_latency_large_TOP    := dmsn_top_large
+top_police_latency_large_DIR    := dv/top
+top_police_latency_large_MODULE := test_police_latency_large
+top_police_latency_large_FILES  := dv/top/large.f
+
+TESTS += top_police_latency_stream_large
+top_police_latency_stream_large_TOP    := dmsn_top_large
+top_police_latency_stream_large_DIR    := dv/top
+top_police_latency_stream_large_MODULE := test_police_latency_stream_large
+top_police_latency_stream_large_FILES  := dv/top/large.f
