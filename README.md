@@ -10,7 +10,7 @@ when segments arrive out of order, and signatures are added and deleted
 without a pause through generation-numbered updates. The filter hashes are keyed by a secret key that the host replaces
 while traffic runs, so payload cannot be built to collide with loaded keys.
 
-This is release 1.5 of the block, and its VERSION register reads 0x0105.
+This is release 1.6 of the block, and its VERSION register reads 0x0106.
 
 ## Block diagram
 
@@ -88,6 +88,15 @@ This is release 1.5 of the block, and its VERSION register reads 0x0105.
   its 32-cycle bound, and a set that finds both failed fails its descriptor. A parity log, seven counters
   and two interrupt causes report the errors, and CTRL.SCRUB_ENABLE turns the
   scrubs off.
+- Per-group policing of candidate load. Each of the 16 rule groups has a
+  token bucket with a rate in candidates per 256 payload bytes and a burst,
+  turned on per group by POLICE_ENABLE. A packet is charged to the lowest
+  enabled group of its mask with the settings sampled at its first beat.
+  Hits beyond the level are dropped at the collector's output, in scan
+  order, and the report carries a POLICED flag, so an unflagged report is
+  exact and a flagged one lists true matches only. A beat that read a
+  failing filter word keeps every hit, and counters give the policed
+  packets and the dropped hits of each group.
 
 ## Builds
 
