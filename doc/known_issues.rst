@@ -80,24 +80,20 @@ Mutant table                                    The first mutant run was made be
                                                 was committed, and so were the runs of rows 90
                                                 to 94
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 8 ps in the
-                                                large build (a path inside the record cache)
-                                                and 17 ps in the small build, whose worst path
-                                                runs from the hold window register through the
-                                                hold decision of ingress S3 into the unpaid
-                                                total of the rate match, by the refund of a
-                                                diverted segment's charge. The reassembly
-                                                buffer's free line count, the worst path of
-                                                release 1.2, no longer limits either build. No
-                                                layout of a full-size build was run to confirm
-                                                it (``make synth``)
-Unbuffered paths                                Timed as synthesis writes it, before any buffer
-                                                is added, the netlist misses the clock on nets
-                                                of high fan-out, down to -2,213 ps (small,
-                                                record cache) and -6,720 ps (large, history
-                                                packet-table read to the line RAM read address,
-                                                which drives 32 macros). Layout must build
-                                                buffer trees on them (``make synth``)
+                                                the layout at the slow corner, by 87 ps in the
+                                                large build and 11 ps in the small build,
+                                                whose worst paths both lie in the candidate
+                                                collector, through the policing level compare
+                                                into the emit path and the load of the next
+                                                head beat. No layout of a full-size build was
+                                                run to confirm it (``make synth``)
+Unbuffered paths                                Timed as synthesis writes it, before any
+                                                buffer is added, the netlist misses the clock
+                                                on nets of high fan-out, down to -954 ps
+                                                (small, record cache) and -5,949 ps (large,
+                                                history packet-table read to the line RAM read
+                                                address, which drives 32 macros). Layout must
+                                                build buffer trees on them (``make synth``)
 Key write decision path                         A key write is refused from the engine's claim,
                                                 which is combinational from the head of the
                                                 prefetch buffer through the filter map and
@@ -150,13 +146,19 @@ Equivalence claim                               The routed units are proved in m
                                                 glitches are not checked (``make pnr``)
 Suffix replay                                   Payload that repeats a loaded class key hits
                                                 that filter truly under every key, so rotation
-                                                does not help against it. With a run that
-                                                repeats a loaded key under a random key, the
-                                                large build raises 29.7 candidates per beat
-                                                and accepts 3.09% of beats. Only the later
-                                                per-group policing of candidate load would
-                                                bound it (``make test-top_attack_large``,
-                                                suffix_replay)
+                                                does not help against it. Without policing, a
+                                                run that repeats a loaded key under a random
+                                                key raises 29.7 candidates per beat in the
+                                                large build, which accepts 3.09% of beats
+                                                (``make test-top_attack_large``,
+                                                suffix_replay). With the replay's group
+                                                policed at 4 candidates per 256 bytes and the
+                                                replay a quarter of the bytes, the large build
+                                                accepts 98.33% of beats and the small build
+                                                98.36%, every report as the model predicts
+                                                (``make test-top_police_figures_large``,
+                                                ``make test-top_police_figures``, replay).
+                                                Both clear 98% by less than half a point
 Line rate margin                                The large build accepts 98.44% of beats on the
                                                 line-rate workload against 98%. Every refused
                                                 cycle is a packet gap (131, one a packet) or a
@@ -324,11 +326,14 @@ Filter scrub pass bound                         The specification derives the fu
                                                 74,304 small
                                                 (``make test-top_parity_figures_large``,
                                                 ``make test-top_parity_figures``)
-Register file size                              ``dmsn_regs.sv`` holds about 750 lines after
-                                                the channel 1 base, CACHE_RETIRED and the
-                                                second counter window, above the house limit
-                                                of about 600 lines of logic. The record cache
-                                                was split into its fill tables
+Register file size                              ``dmsn_regs.sv`` holds about 790 lines, above
+                                                the house limit of about 600 lines of logic,
+                                                although the policing registers sit in
+                                                ``dmsn_regs_police``. ``dmsn_ingress.sv``
+                                                holds about 830 lines (about 670 of logic)
+                                                with the policing sampling moved to
+                                                ``dmsn_ingress_police``. The record cache was
+                                                split into its fill tables
                                                 (``dmsn_cache_fills``), waiting lists
                                                 (``dmsn_cache_waits``) and way health
                                                 (``dmsn_cache_health``), and ``dmsn_cache.sv``
@@ -447,6 +452,45 @@ Full waiting pool at the top level              Only the cache unit case ``wait_
                                                 test-top_channel_figures_large``), because its
                                                 lookups are spread over 16,384 records and few
                                                 of them merge onto a fill in flight
+Policed replay under 16 signature IDs           The bound is in candidates, and a literal
+                                                loaded under 16 signature IDs costs the
+                                                verifier 8 cycles a kept candidate. The
+                                                policed replay with such a literal accepts
+                                                60.04% of beats in the large build and 95.27%
+                                                in the small build, refused almost wholly for
+                                                collector credit (``make
+                                                test-top_police_replay_ids_large``, ``make
+                                                test-top_police_figures``,
+                                                replay_sixteen_ids). No target is set for it
+Policed line rate margin                        With every group policed at four times its own
+                                                mean candidate density, the line rate is
+                                                98.22% in the large build and 98.18% in the
+                                                small build, with no packet flagged. The
+                                                refused cycles are packet gaps and report
+                                                charges, as without policing, and the margin
+                                                is as thin as the plain line-rate figure's
+                                                (``make test-top_police_line_rate_large``,
+                                                ``make test-top_police_figures``, line_rate)
+Policing writes under traffic                   The testbench sees a register write's issue
+                                                and response, not the cycle it is accepted, so
+                                                a packet whose first beat falls between them
+                                                may take either value. The write case keeps
+                                                packets of the written group out of that
+                                                window and checks that it held, so the
+                                                cycle-exact rule is checked by the ingress
+                                                checker only
+Policing mutant split                           The ten rows drawn on the policing lines are
+                                                seven in control logic and three in data, not
+                                                half and half, because a one-row draw takes a
+                                                control line and both lines of the policed bit
+                                                are control lines
+Latency margin with policing on                 The latency sweeps with every group policed at
+                                                rates that flag nothing reach 48 cycles in the
+                                                large build and 47 in the small build, as with
+                                                policing off (``make
+                                                test-top_police_latency_large``, ``make
+                                                test-top_police_latency_stream_large``, ``make
+                                                test-top_police_figures``, latency)
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided
