@@ -105,7 +105,7 @@ mutants:
 	  --equivalent $(MUTANT_EQUIVALENT)
 
 # ----------------------------------------------------------------------------
-# Formal: tracker, release, reassembly, filter scrub and cache fill properties on the layout build (doc/formal.rst)
+# Formal: tracker, release, reassembly, filter scrub, cache fill and policing properties on the layout build (doc/formal.rst)
 # ----------------------------------------------------------------------------
 .PHONY: formal
 formal:
