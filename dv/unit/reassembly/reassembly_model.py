@@ -93,10 +93,11 @@ class Build:
 
     def config(self):
         return Layout([("scan_enable", 1), ("first_match_mode", 1), ("engine_enable", 1),
-                       ("table_base", 64), ("ring_base", 64), ("ring_size_log2", 5),
-                       ("ring_producer", 16), ("chain_limit", 8), ("drain_gen", 64),
-                       ("reassembly_enable", 1), ("hold_window", 32), ("hold_limit", 32),
-                       ("scrub_enable", 1)])
+                       ("table_base", 64), ("table_base1", 64), ("ring_base", 64),
+                       ("ring_size_log2", 5), ("ring_producer", 16), ("chain_limit", 8),
+                       ("drain_gen", 64), ("reassembly_enable", 1), ("hold_window", 32),
+                       ("hold_limit", 32), ("scrub_enable", 1), ("police_enable", 16),
+                       ("police_rate", 16 * 16), ("police_burst", 16 * 8)])
 
 
 BUILDS = {
