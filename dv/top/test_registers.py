@@ -10,7 +10,7 @@ from dmsn_env import (CACHE_RETIRED, CAUSE_PARITY_CORRECTED, CAUSE_PARITY_HARD, 
                       REASSEMBLY_STATUS, SNAPSHOT, TABLE_BASE1_HI, TABLE_BASE1_LO, TABLE_BASE_HI,
                       TABLE_BASE_LO, VERSION, Env, counter_address, watchdog)
 
-RELEASE = 0x0105
+RELEASE = 0x0106
 
 RESET_VALUES = {
     CTRL: 0x21,
