@@ -163,14 +163,14 @@ Measured Figures
 ================
 
 The figures below were measured by ``make coverage`` within ``make ci`` in a
-clean clone on 8 cores. All 78 registered tests were built and run on
-Verilator from a random start, and every test passed. ``dv/known_failing.txt``
-names none, and no model failed to build. In the run before it, two test
-cases had failed on bounds of their own that were one step too tight, after
-the scrubs began to start at INIT_DONE: ``top_registers`` (parity_registers)
-allowed one pass end too few in its window, and ``top_parity_figures_large``
-(cache_scrub_passes) compared a sampled mean with no allowance for the
-sampling. Both bounds were corrected before this run.
+clean clone on 8 cores. All 94 registered tests were built and run on
+Verilator from a random start, and no model failed to build.
+``dv/known_failing.txt`` names none. Four tests failed in that run on
+expectations that had not followed release 1.6: ``top_registers``
+(version_register) still expected VERSION 0x0105, and the reassembly unit
+tests of the three builds packed a configuration word without the channel 1
+base and the policing fields. Both were corrected after the run, and those
+tests then passed when run alone. The coverage figures are those of the run.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -178,16 +178,16 @@ are 100% for lines and branches except in the units named below it.
 ============ ========= ========
 Figure       Points    Measured
 ============ ========= ========
-Line         799/803   99.5%
-Branch       1293/1300 99.5%
-Cover points 177/177   --
+Line         904/908   99.6%
+Branch       1461/1468 99.5%
+Cover points 216/216   --
 ============ ========= ========
 
 The run ended with the line below.
 
 ::
 
-  COVERAGE line=99.5% branch=99.5% covers=177/177 target=90%
+  COVERAGE line=99.6% branch=99.5% covers=216/216 target=90%
 
 The points not hit are the default arms of case statements in
 ``dmsn_command.sv``, ``dmsn_command_fetch.sv`` and ``dmsn_command_filter.sv``,
@@ -202,6 +202,6 @@ in the figures rather than excluded. The exclusions removed 16 points: 10 in
 ``dmsn_collector.sv``, 1 in ``dmsn_tracker_entries.sv`` and 1 in
 ``dmsn_bloom_scrub.sv``.
 
-Built from scratch, the run took 2,181 s after the mutant and formal stages.
-The longest tests were the large-build parity figures (1,066 s) and the
-large-build rate match sweeps, which are started first.
+Built from scratch, the run took 2,356 s after the mutant and formal stages.
+The longest tests, the large-build parity figures and the rate match sweeps
+of both builds with and without policing, are started first.

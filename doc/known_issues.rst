@@ -214,20 +214,20 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     ``make ci`` ran in 43 minutes in a clean clone
-                                                of release 1.5 on 8 cores, beside a layout
-                                                run, against the half-hour aim: lint and elab
-                                                about a minute, mutants beside formal 9
-                                                minutes, coverage 33 minutes. Coverage is
-                                                bound by the Verilator models, which spend
-                                                about 2 ms a cycle with coverage and
-                                                assertions on. The two-channel tests added
-                                                about 20 minutes of test time, of which the
-                                                fill-rate figures take most. A profile of the
-                                                Python testbench found about 9% to gain on the
-                                                saturated figure runs, which was not applied.
-                                                On a 2-core machine the run would take about
-                                                three hours
+Continuous integration time                     ``make ci`` ran in 45 minutes in a clean clone
+                                                of release 1.6 on 8 cores, against the
+                                                half-hour aim: lint and elab about a minute,
+                                                mutants beside formal 5 minutes, coverage 39
+                                                minutes. Coverage is bound by the Verilator
+                                                models, which spend about 2 ms a cycle with
+                                                coverage and assertions on. The policing tests
+                                                added seven top-level targets, five of them on
+                                                the large build, and the latency sweeps with
+                                                policing on are as long as those without. A
+                                                profile of the Python testbench found about 9%
+                                                to gain on the saturated figure runs, which
+                                                was not applied. On a 2-core machine the run
+                                                would take about three hours
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then
                                                 scanned without carry across the loss. The

@@ -108,7 +108,8 @@ This is release 1.6 of the block, and its VERSION register reads 0x0106.
 
 The layout build is a reduced size of the same RTL for place-and-route
 trials. It still synthesizes to about 300,000 cells, so `make pnr` lays it
-out unit by unit (its 14 units below `dmsn_top`), each from the same layout
+out unit by unit (its 14 units below `dmsn_top`, and the channel 1 form of
+the AXI read port as a unit of its own), each from the same layout
 settings (`syn/layout/config.mk`) and the same constraints as synthesis
 (`syn/dmsn.sdc`), at 400 MHz and at the slow (WC) and fast (BC) corners of
 the ASAP7 platform. A unit's `rst_n` carries the synchronized reset and is
@@ -138,12 +139,15 @@ workload at 20 seeds runs on both builds in packet and stream form
 rotation of both its classes (`top_rotation_layout`). The two DRAM channels
 have directed cases of their own (`top_channels_large`) and the fill-rate and
 miss-latency figures (`top_channel_figures_large`, `top_channel_figures`),
-and every large and layout test reads records from both channels. The
+and every large and layout test reads records from both channels. Policing
+has directed cases on the small build (`top_police`), 256-hit beats on the
+large build (`top_police_large`) and figures on both builds
+(`top_police_figures` and the `top_police_*_large` targets). The
 test plan, with the tests and cover points of every feature, is
 [doc/test_plan.rst](doc/test_plan.rst).
-`make ci` took 43 minutes in a clean clone of this release on 8 cores (lint
-and elab about 1, mutants and formal 9, coverage 33), beside a layout run,
-against an aim of half an hour (see the known issues).
+`make ci` took 45 minutes in a clean clone of this release on 8 cores (lint
+and elab about 1, mutants and formal 5, coverage 39), against an aim of half
+an hour (see the known issues).
 
 | Target       | What it does                                                           |
 |--------------|------------------------------------------------------------------------|
@@ -153,7 +157,7 @@ against an aim of half an hour (see the known issues).
 | `make test`  | Every unit and top-level cocotb test on the simulator (not in CI)      |
 | `make test-NAME` | One registered test (names in dv/unit/*/test.mk and dv/top/test.mk) |
 | `make mutants` | The planted-fault table in dv/mutants.tsv, each fault in a copy     |
-| `make formal` | SymbiYosys properties of the tracker, release, reassembly buffer and filter scrub on the layout build |
+| `make formal` | SymbiYosys properties of the tracker, release, reassembly buffer, filter scrub, record cache fills and collector policing on the layout build |
 | `make coverage` | Line, branch and cover-point coverage of every registered test on Verilator |
 | `make model` | The Murphi models of the update protocol, the cache pipeline, key rotation and the reassembly hold pipeline (not in CI) |
 | `make synth` | Synthesis of the large and small builds at the slow corner with the RAM macros, and a summary of area and timing (not in CI); `make synth-BUILD` for one build |
@@ -168,11 +172,13 @@ The tools that run each step, with their versions, are listed in
 Every figure below was measured by the test named beside it, whose make
 target runs it on the simulator. The test figures are from the coverage run
 of `make ci` in a clean clone of this release (the same tests on Verilator).
-In that run every test passed except the reference model's self-check, whose
-table set-up had not followed the table's new per-channel images, and one
-cover point of the top-level checker was not hit (see the coverage row). Both
-were corrected after the run, and only documents changed after that.
-Targets are those of the requirements.
+In that run every test passed except four whose expectations had not
+followed the release: `top_registers` still expected VERSION 0x0105, and the
+reassembly unit tests of the three builds packed a configuration without the
+channel 1 base and the policing fields. Both were corrected after the run,
+those tests then passed alone, and `make ci` was run again from a clean
+clone of the final sources. Every figure of release 1.5 was measured again
+and is unchanged with policing off. Targets are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -202,6 +208,10 @@ Targets are those of the requirements.
 | Same, every record in channel 0 | >= 0.2 | 0.241 (64 fills in flight, 31 of 32 wait-list entries in use on average) | `make test-top_channel_figures_large` (fill_rate_one_channel) |
 | Latency with misses, channels at 250 / 250 and at 100 / 400 cycles, large build | <= 548 / 848 cycles | 304 / 454 | `make test-top_channel_figures_large` (latency_miss_both_250, latency_miss_100_400) |
 | Latency with misses, DRAM at 100 / 400 cycles, small build | <= 248 / 848 cycles | 156 / 456 | `make test-top_channel_figures` (latency_miss_100, latency_miss_400) |
+| Suffix replay of one loaded key as a quarter of the bytes, its group policed at 4 candidates per 256 bytes (burst 4), line-rate workload in the other groups: beats accepted, small / large | >= 98%, every report as the model predicts | 98.36% / 98.33%, every report, flag and counter as predicted | `make test-top_police_figures` (replay), `make test-top_police_figures_large` |
+| Same, the replayed literal loaded under 16 signature IDs, small / large | measured | 95.27% / 60.04% | `make test-top_police_figures` (replay_sixteen_ids), `make test-top_police_replay_ids_large` |
+| Line-rate workload with every group policed at four times its mean candidate density: beats accepted, packets flagged, small / large | >= 98%, none flagged | 98.18% / 98.22%, none | `make test-top_police_figures` (line_rate), `make test-top_police_line_rate_large` |
+| All-hit latency workload at 20 seeds, packet and stream form, policing on at rates that flag nothing, worst packet, small / large | <= 48 cycles | 47 / 48, none flagged | `make test-top_police_figures` (latency), `make test-top_police_latency_large`, `make test-top_police_latency_stream_large` |
 | Candidates retired per cycle, every position a match, small / large | >= 1 | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Engine cycles per ADD, including the wait for its sets to report; right after a REBUILD; to the class under rebuild | <= 32 | 20 max, 16.5 mean; 17 max; 18 max | `make test-add_cost` |
 | Filter scrub pass at line rate, small / large | measured | 37,044 / 16,548 cycles (one whole pass each) | `make test-top_parity_figures`, `make test-top_parity_figures_large` (line_rate_scrub) |
@@ -215,26 +225,27 @@ Targets are those of the requirements.
 | Stuck data bit in a cached line: data failures until its way is retired, ways retired, reports | retired, exact | 4 data failures, 1 way retired (CACHE_RETIRED 0x00010054), 240 reports exact, none after | `make test-top_parity_cache` (stuck_data_bit) |
 | Engine cycles of an ADD after a flipped shadow word | <= 32 | 14 | `make test-top_parity` (shadow_flip_add_cost) |
 | Latency of a packet whose cached record fails data parity, DRAM at 200 cycles, other reads hit / one miss | <= 448 / 648 cycles | 257 / 258 | `make test-top_parity_cache` (data_flip_refetch, refetch_with_misses_latency) |
-| Line and branch coverage | >= 90% | 99.5% / 99.5% | `make coverage` |
-| Cover points of the test plan hit | all | 199 of 200 in the `make ci` run; the one missed (`parity_events_in_one_cycle`) was hit by its case, changed to meet it surely, in a coverage run of that case alone | `make coverage` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 78 rows: 64 killed, 12 equivalent, 2 waived | `make mutants` |
+| Line and branch coverage | >= 90% | 99.6% / 99.5% | `make coverage` |
+| Cover points of the test plan hit | all | 216 of 216 | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 92 rows: 76 killed, 14 equivalent, 2 waived | `make mutants` |
 | Tracker and release properties | proved | 15 safety properties proved (13 by induction, 2 by pdr); 3 progress properties bounded at 24 cycles and covered, not closed by pdr | `make formal` |
 | Filter scrub: every word visited within 5 idle cycles a word, no set or repair writes data of a failed word | proved | visit bound proved at 4 words a segment (pdr) and at 8 (k-induction with two invariants), on the scrub harness and on a harness around the filter array itself, until a check fails or the scrub pauses; sources and written parity proved by induction at depth 4; 13 covers reached, among them a full pass and a pass after a pause | `make formal` |
 | Record cache fills: every fill request goes to its record's channel, no fill ID of a channel in use twice | proved | both proved at the layout size (two channels, four fills a channel), the first by pdr and the second by k-induction at depth 2 with four harness invariants; 5 covers reached | `make formal` |
+| Collector policing: no beat emits more candidates than the whole part of its level, a packet that lost a hit is flagged | proved | both proved by pdr at the layout size (16 beats queued, 8 hits a beat); 4 covers reached, among them a skipped beat and a forwarded level | `make formal` |
 | Reassembly buffer properties (ownership, counts, order, reserve) | proved | 12 safety properties bounded at 22 to 30 cycles from reset, not proved for every depth (two induction attempts did not close, see the known issues); 9 covers reached | `make formal` |
 | Update protocol and key rotation models | no error | no error (5.2 and 4.0 million states), release 1.2 run, not rerun for this release | `make model` |
-| Cache pipeline model, one and two ways, and with single-bit parity failures | no error | no error (44,800, 59,271 and 78,758 states) | `make model` |
-| Cache pipeline model with two channels: safety with three records, liveness with one, and a stalled channel 0 | no error | no error (397,344, 74,923 and 149,846 states); each of its 10 switches ends in a counterexample | `make model` |
+| Cache pipeline model, one and two ways, and with single-bit parity failures | no error | no error (41,468, 59,859 and 63,134 states) | `make model` |
+| Cache pipeline model with two channels, retries waiting for a free fill entry as in the RTL: safety with three records, liveness with record 0, liveness with one record in each channel, and a stalled channel 0 | no error | no error (453,797, 88,666, 145,916 and 177,332 states); every switch but the one expected to pass ends in a counterexample | `make model` |
 | Reassembly hold pipeline model, withhold 2 and 3, two hole entries, rerun with this release's spacing | no error | no error (0.39, 0.28 and 0.93 million states); each of its 7 switches ends in a counterexample | `make model` |
-| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +9 / +2 ps | `make synth` |
-| Layout build, the three units changed in this release laid out: standard cells, macros, area with macros | none set | 102,083 cells, 26 macros, 20,968 um2 | `make pnr LAYOUT_UNITS="cache axi_read regs"` |
-| Nets routed, nets left open | every net routed | 105,529 routed, 0 open | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, large / small | >= 0 ps | +87 / +11 ps | `make synth` |
+| Layout build, every unit laid out, the channel 1 read port as a unit of its own: standard cells, macros, area with macros | none set | 465,543 cells, 62 macros, 78,898 um2 | `make pnr` |
+| Nets routed, nets left open | every net routed | 479,052 routed, 0 open | `make pnr` |
 | Router DRC violations | 0 | 0 | `make pnr` |
-| Worst setup slack at 400 MHz, WC / BC | >= 0 | 779.6 / 1246.4 ps | `make pnr` |
-| Worst hold slack, WC / BC | >= 0 | 16.7 / 22.4 ps | `make pnr` |
-| Worst reset recovery slack, WC / BC | >= 0 | 1187.7 / 1622.3 ps | `make pnr` |
-| Worst reset removal slack, WC / BC | >= 0 | 31.7 / 36.3 ps | `make pnr` |
-| Routed units proved equal to their RTL | every unit, exit 0 | 3 of 3 | `make pnr` |
+| Worst setup slack at 400 MHz, WC / BC | >= 0 | 285.5 / 893.1 ps | `make pnr` |
+| Worst hold slack, WC / BC | >= 0 | 17.4 / 10.5 ps | `make pnr` |
+| Worst reset recovery slack, WC / BC | >= 0 | 906.6 / 1485.2 ps | `make pnr` |
+| Worst reset removal slack, WC / BC | >= 0 | 28.7 / 25.9 ps | `make pnr` |
+| Routed units proved equal to their RTL | every unit, exit 0 | 15 of 15 | `make pnr` |
 | Directed scan on the synthesized netlist, reports checked | pass | pass | `make gate` (run by `make pnr`) |
 | Control outputs known after reset from X, synthesized netlist | every one | every one in each of the 200 cycles after reset | `make gate` (run by `make pnr`) |
 
@@ -247,30 +258,25 @@ macros.
 
 | Build  | Cells     | Standard-cell area (um2) | Flops   | fakeregfile_64x64 | fakeregfile_128x64 | fakeram7_256x32 | Worst slack (ps) | Make target |
 |--------|-----------|--------------------------|---------|-------------------|--------------------|-----------------|------------------|-------------|
-| large  | 1,309,554 | 186,749                  | 177,938 | 2,393             | 2,448              | 0               | +9               | `make synth` |
-| small  | 487,043   | 70,765                   | 78,124  | 1,226             | 720                | 0               | +2               | `make synth` |
-| layout | 325,080   | 49,929                   | 84,157  | 62                | 0                  | 0               | +4               | `make synth-layout` (run by `make pnr`) |
+| large  | 1,358,897 | 194,399                  | 190,436 | 2,393             | 2,448              | 0               | +87              | `make synth` |
+| small  | 514,523   | 75,376                   | 85,901  | 1,226             | 720                | 0               | +11              | `make synth` |
+| layout | 341,667   | 53,142                   | 89,706  | 62                | 0                  | 0               | +3               | `make synth-layout` (run by `make pnr`) |
 
-Against release 1.4 the large build gained the second fill table, landing
-buffer and wait list of the record cache, the second AXI read port and the
-suspect, refilled and retired bits of every cache way: 18,600 flops (+11.7%),
-14,500 um2 of standard cells (+8.4%) and 12 more 64 x 64 register files for
-channel 1's landing buffer. The small build has one channel and grew by 2%
-in flops, for the way bits and the wait list. The worst paths of the large
-build lie inside the record cache, and those of the small build inside
-ingress.
+Against release 1.5 the large build gained the policing sideband that every
+beat carries from ingress to the collector, the flop copy of each queued
+beat's policing fields in the collector, the 16 group levels, the policing
+registers and a policed bit per packet tag: 12,500 flops (+7.0%) and 7,650
+um2 of standard cells (+4.1%). The small build grew by 7,780 flops (+10.0%)
+and 4,610 um2 (+6.5%). The worst paths of both builds lie in the candidate
+collector, through the policing level into the emit path and the next head
+load.
 
-The three units whose RTL changed in this release (record cache, AXI read
-port and registers) were laid out in `make pnr` with `LAYOUT_UNITS` set, and
-the figures above are theirs. The AXI read port is laid out in its channel 0
-form, with the ring path. The record cache was laid out once more on its own
-after the fix that counts a retired way once, and its figures are from that
-run. The other eleven units are unchanged since release 1.4, 1.3 or 1.2 and
-were not laid out again, so their figures stand as those releases measured
-them (every net routed, no DRC violation, slack met at both corners, proved
-equal). The gate-level checks ran on the synthesized netlist of the whole
-layout build of the final sources. The worst setup slack of the three units
-is in the record cache.
+Every unit of the layout build, with the channel 1 form of the AXI read
+port as a unit of its own (15 units), was laid out from the final sources in
+one `make pnr` call, which took 22 minutes on 8 cores beside simulations.
+The gate-level checks ran on the synthesized netlist of the whole layout
+build in the same call. The worst setup slack of the layout lies in the
+collector at WC and in ingress at BC.
 
 The known issues and weaknesses are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
