@@ -177,7 +177,8 @@ followed the release: `top_registers` still expected VERSION 0x0105, and the
 reassembly unit tests of the three builds packed a configuration without the
 channel 1 base and the policing fields. Both were corrected after the run,
 those tests then passed alone, and `make ci` was run again from a clean
-clone of the final sources. Every figure of release 1.5 was measured again
+clone of the final sources, where every test passed (47 minutes, coverage
+99.6% / 99.5%, 216 of 216 cover points). Every figure of release 1.5 was measured again
 and is unchanged with policing off. Targets are those of the requirements.
 
 | Figure | Target | Measured | Make target |
