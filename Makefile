@@ -8,6 +8,7 @@ JOBS        ?= $(shell nproc)
 
 include tools/flow.mk
 include tools/layout.mk
+include tools/split.mk
 include dv/tests.mk
 include dv/gate/gate.mk
 
