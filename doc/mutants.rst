@@ -38,9 +38,9 @@ occurrence Copy of ``old`` in the file that the row names, counted from 1
 Rows are only added, and never edited. A row leaves the table only when its
 copy does not build or its logic is gone from the line it names, so that the
 runner reports the line gone. Section `Rows Taken Out`_ then names the row
-that replaces it. A line that moved, within its file or to a place where its
-text stands twice, keeps its row, because the runner finds it (section
-`Running`_). Where the logic was reworded or moved to another file, the new
+that replaces it. A line that moved, within its file, to a place where its
+text stands twice or to another file of its unit, keeps its row, because the
+runner finds it (section `Running`_). Where the logic was reworded or moved to another file, the new
 row is placed on its current line with the operator of the old row. Where the
 logic itself is gone, the new row is drawn by the script from the code that
 replaced it. Mutant 14 was removed because its copy does not build.
@@ -68,7 +68,12 @@ the table, with the occurrence of each line, by
 a draw takes only the candidates of that file of the unit. With
 ``--since REV`` a draw takes only the lines that differ from revision REV
 (every line of a file that REV does not hold), so that the rows of a new
-feature fall on its new lines.
+feature fall on its new lines. With ``--lines FIRST:LAST`` and one ``--file``
+a draw takes only the candidates within that line range, and with ``--kind``
+only the candidates of that kind, which then supply the whole count. A row
+that replaces one taken out is drawn with both, from the logic that the old
+row stood on and with the old row's kind, so the halves of the table stay as
+they were drawn.
 
 The table gives the draws that make up the table.
 
@@ -116,8 +121,22 @@ checker assertion.
 A row's line is found by its text alone, so edits elsewhere in the file do
 not lose it. A row with an occurrence takes that copy of its text. A row
 without one takes the copy nearest its recorded line number anywhere in the
-file, and two copies equally near make the row ambiguous. Every row is found
-before any is run, including the waived and proved rows. A row whose line is
+file, and two copies equally near make the row ambiguous.
+
+When the text is gone from the row's own file, the runner searches the other
+files of the row's unit, as its file list names them. Text that stands there
+exactly once is taken, wherever it is, which follows a line that a split of
+the unit moved into a new file. Text that stands there more than once makes
+the row ambiguous, and text found in no file of the unit leaves the line gone.
+An ambiguous row is resolved by a pin in the follow table
+(``dv/mutants_follow.tsv``), which names the row's id, a file of its unit and
+the copy of the text in that file, counted from the top. A pin overrides the
+search, also in the row's own file, and a pinned copy that is missing leaves
+the line gone. The rows themselves are never edited. ``prove.py`` finds a
+row's line in the same way and writes the mutated copy under the name of the
+file it was found in.
+
+Every row is found before any is run, including the waived and proved rows. A row whose line is
 gone or ambiguous is printed as ``FAILED`` with its text on the error output
 and is not run, and neither a proof nor a waiver lets it pass. A waiver
 covers only a row that survives. A row whose copy does not build fails too.
@@ -629,6 +648,8 @@ The table lists the files of the mutant flow.
 File                                Contents
 =================================== ====================================================
 ``dv/mutants.tsv``                  Mutant table
+``dv/mutants_follow.tsv``           Pins of rows whose moved text stands more than
+                                    once in their unit
 ``scripts/mutants.py``              Drawing and running, operator list
 ``formal/mutants/prove.py``         Mutated copies and the eqy or SymbiYosys runs of
                                     proved rows

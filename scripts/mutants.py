@@ -21,6 +21,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
+FOLLOW = ROOT / "dv" / "mutants_follow.tsv"
 BUILD = ROOT / os.environ.get("BUILD_DIR", "build")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "occurrence"]
 
@@ -52,10 +53,10 @@ SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localpara
                   r"parameter|typedef|`|bind|assert|assume|cover|\.|\)|\(|end)")
 
 
-def unit_files(unit):
-    """Synthesis source files of one unit, from its file list."""
+def unit_files(unit, root=ROOT):
+    """Synthesis source files of one unit, in file-list order."""
     for folder in ("front", "back", "control"):
-        listing = ROOT / "rtl" / folder / f"dmsn_{unit}.f"
+        listing = root / "rtl" / folder / f"dmsn_{unit}.f"
         if listing.exists():
             return [listing.parent / name.strip() for name in listing.read_text().split()
                     if name.strip().endswith(".sv")]
@@ -99,7 +100,7 @@ def added_lines(path, since):
     return lines
 
 
-def candidates(unit, since=None, only=None):
+def candidates(unit, since=None, only=None, span=None):
     rows = []
     for path in unit_files(unit):
         name = path.relative_to(ROOT).as_posix()
@@ -110,6 +111,8 @@ def candidates(unit, since=None, only=None):
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             copies[text.strip()] = copies.get(text.strip(), 0) + 1
             if since and fresh is not None and number not in fresh:
+                continue
+            if span and not span[0] <= number <= span[1]:
                 continue
             if "rst_n" in text or SKIP.match(text) or mutate(text) is None:
                 continue
@@ -150,15 +153,23 @@ def append_rows(rows):
 
 def draw(arguments):
     rows = read_table()
-    taken = {(row["file"], find(row)) for row in rows}
+    taken = {find(row) for row in rows}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    span = None
+    if arguments.lines:
+        if not arguments.file or len(arguments.file) != 1:
+            raise SystemExit("--lines needs exactly one --file")
+        span = tuple(int(number) for number in arguments.lines.split(":"))
     drawn = []
     for spec in arguments.units:
         unit, count, test = spec.split(":")
-        pool = [item for item in candidates(unit, arguments.since, arguments.file)
-                if (item[0], item[1]) not in taken]
+        pool = [item for item in candidates(unit, arguments.since, arguments.file, span)
+                if (item[0], item[1]) not in taken
+                and (not arguments.kind or item[2] == arguments.kind)]
         order = shuffled(pool, arguments.seed + next_id)
         wanted = {"control": (int(count) + 1) // 2, "data": int(count) // 2}
+        if arguments.kind:
+            wanted = {"control": 0, "data": 0, arguments.kind: int(count)}
         for path, number, kind, text, occurrence in order:
             if wanted[kind] == 0:
                 continue
@@ -171,46 +182,79 @@ def draw(arguments):
     append_rows(drawn)
 
 
-def locate(row, lines):
-    """Index of the row's line in lines, or the reason it cannot be found.
+def read_follows():
+    """Pinned copies of moved rows, by id: file and occurrence in that file."""
+    if not FOLLOW.exists():
+        return {}
+    with FOLLOW.open() as handle:
+        return {row["id"]: (row["file"], int(row["occurrence"]))
+                for row in csv.DictReader((line for line in handle if not line.startswith("#")),
+                                          delimiter="\t")}
 
-    A recorded occurrence picks that copy of the row's text, counted from the
-    top of the file. A row without one takes the copy nearest its recorded
-    line, and two copies equally near leave the row ambiguous.
+
+def copies(path, text):
+    if not path.exists():
+        return []
+    return [place for place, line in enumerate(path.read_text().splitlines())
+            if line.strip() == text]
+
+
+def locate(row, root=ROOT):
+    """File and line index of the row's text, or the reason it cannot be found.
+
+    The row's own file is searched first. A recorded occurrence picks that
+    copy of the text, counted from the top of the file, and a row without one
+    takes the copy nearest its recorded line. Text that has left its own file
+    is followed into the other files of the unit when it stands there once,
+    and a pin in the follow table names the copy where it stands more often.
     """
-    places = [place for place, text in enumerate(lines) if text.strip() == row["old"]]
+    pin = read_follows().get(row["id"])
+    if pin:
+        name, occurrence = pin
+        places = copies(root / name, row["old"])
+        if occurrence > len(places):
+            return f"line gone from pinned {name} (copy {occurrence} of {len(places)})"
+        return name, places[occurrence - 1]
+
+    places = copies(root / row["file"], row["old"])
     if not places:
-        return "line gone"
+        moved = [(path.relative_to(root).as_posix(), place)
+                 for path in unit_files(row["unit"], root)
+                 for place in copies(path, row["old"])]
+        if not moved:
+            return "line gone from its unit"
+        if len(moved) > 1:
+            spread = ", ".join(f"{name}:{place + 1}" for name, place in moved)
+            return f"line ambiguous after a move ({spread}), pin it in {FOLLOW.name}"
+        return moved[0]
     if row.get("occurrence"):
         occurrence = int(row["occurrence"])
         if occurrence > len(places):
             return f"line gone (copy {occurrence} of {len(places)})"
-        return places[occurrence - 1]
+        return row["file"], places[occurrence - 1]
     recorded = int(row["line"]) - 1
     nearest = sorted(places, key=lambda place: abs(place - recorded))
     if len(nearest) > 1 and abs(nearest[0] - recorded) == abs(nearest[1] - recorded):
         return f"line ambiguous (lines {nearest[0] + 1} and {nearest[1] + 1})"
-    return nearest[0]
+    return row["file"], nearest[0]
 
 
 def find(row):
-    """Line number of the row in the sources, or the reason it is not there."""
-    path = ROOT / row["file"]
-    if not path.exists():
-        return "file gone"
-    place = locate(row, path.read_text().splitlines())
-    return place if isinstance(place, str) else place + 1
+    """File and line number of the row, or the reason it is not there."""
+    place = locate(row)
+    return place if isinstance(place, str) else (place[0], place[1] + 1)
 
 
 def apply(row, folder):
     shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns(
         "build", "build-*", "build_*", BUILD.name, ".git", "__pycache__"))
-    path = folder / row["file"]
+    place = locate(row, folder)
+    if isinstance(place, str):
+        return place
+    name, index = place
+    row["found"] = f"{name}:{index + 1}"
+    path = folder / name
     lines = path.read_text().splitlines(keepends=True)
-    index = locate(row, lines)
-    if isinstance(index, str):
-        return index
-    row["found"] = index + 1
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -256,13 +300,14 @@ def run(arguments):
     failed = 0
     runnable = []
     for row in rows:
-        line = find(row)
-        if isinstance(line, str):
+        place = find(row)
+        problem = place if isinstance(place, str) else None
+        if problem:
             print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} FAILED, "
-                  f"{line}: {row['old']}", file=sys.stderr)
+                  f"{problem}: {row['old']}", file=sys.stderr)
             failed += 1
         elif row["id"] in arguments.equivalent:
-            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{line} "
+            print(f"{row['id']:>3} {row['unit']:<10} {place[0]}:{place[1]} "
                   "proved equivalent (formal/mutants/prove.py)")
         else:
             runnable.append(row)
@@ -270,7 +315,7 @@ def run(arguments):
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         for row, outcome in pool.map(run_one, runnable):
             waived = outcome == "survived" and row["id"] in arguments.waived
-            print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row.get('found', '?')} "
+            print(f"{row['id']:>3} {row['unit']:<10} {row.get('found', row['file'])} "
                   f"{outcome}{' (waived)' if waived else ''}")
             if outcome != "killed" and not waived:
                 failed += 1
@@ -285,6 +330,8 @@ def main():
     drawing.add_argument("--seed", type=int, default=20261220)
     drawing.add_argument("--since", help="draw only lines added after this revision")
     drawing.add_argument("--file", action="append", help="draw only from this file")
+    drawing.add_argument("--lines", help="FIRST:LAST, draw only from these lines of the one --file")
+    drawing.add_argument("--kind", choices=["control", "data"], help="draw only lines of this kind")
     drawing.add_argument("units", nargs="+", help="unit:count:test")
     running = commands.add_parser("run")
     running.add_argument("--jobs", type=int, default=4)

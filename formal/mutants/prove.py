@@ -22,14 +22,10 @@ sys.path.insert(0, str(ROOT / "scripts"))
 import mutants  # noqa: E402
 
 
-def mutated_copy(row):
-    source = ROOT / row["file"]
+def mutated_copy(row, place):
+    name, index = place
+    source = ROOT / name
     lines = source.read_text().splitlines(keepends=True)
-
-    # A moved line is found as the mutant run finds it
-    index = mutants.locate(row, lines)
-    if isinstance(index, str):
-        raise SystemExit(f"mutant {row['id']}: {index} in {row['file']}")
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     folder = mutants.BUILD / "mutants-eqy" / f"m{row['id']}"
@@ -49,7 +45,12 @@ def prove(row, jobs):
         options = []
     else:
         return "no proof file"
-    folder = mutated_copy(row)
+
+    # A moved line is found as the mutant run finds it
+    place = mutants.locate(row)
+    if isinstance(place, str):
+        return f"not proved, {place}"
+    folder = mutated_copy(row, place)
 
     # The jobs name the copy under build, so they are moved with BUILD_DIR
     moved = mutants.BUILD.relative_to(ROOT).as_posix()
