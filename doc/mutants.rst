@@ -96,11 +96,38 @@ Placed on the lines of rows 28, 72, 75 and 74         90, 92 to   4
 ``--since`` 1.5 on the collector, for row 61          95          1
 ``--since`` 1.5: collector 6, ingress 1               96 to 102   7
 ``--since`` 1.5: regs 1, release 1, bloom 1           103 to 105  3
+``--lines`` and ``--kind``, for rows 2, 7, 11, 29, 44  106 to 110  5
 ===================================================== =========== ============
 
 The register counts of the 1.1 and 1.4 draws gave one row, not two. The five
 lines of the register file that qualified after 1.1 were all data lines, so
 the control half of that count found no candidate.
+
+Rows 106 to 110 replace rows 2, 7, 11, 29 and 44, which had left the table
+before a replacement was required. Each was drawn on the committed release
+1.6 sources by one command, with the old row's unit, test and kind and the
+line range that now holds the old row's logic, as
+``python3 scripts/mutants.py draw --file FILE --lines LINES --kind KIND
+unit:1:test``. The table gives the draws.
+
+==== ======== ================================== ========== ======= ============================
+Row  Replaces File                               Lines      Kind    Unit, count and test
+==== ======== ================================== ========== ======= ============================
+106  2        ``rtl/front/dmsn_ingress.sv``      280:283    control ``ingress:1:ingress``
+107  7        ``rtl/front/dmsn_hash.sv``         129:143    data    ``hash:1:hash``
+108  11       ``rtl/front/dmsn_bloom.sv``        177:190    control ``bloom:1:bloom``
+109  29       ``rtl/back/dmsn_cache_waits.sv``   68:81      control ``cache:1:cache``
+110  44       ``rtl/front/dmsn_reassembly.sv``   642:643    data    ``reassembly:1:reassembly``
+==== ======== ================================== ========== ======= ============================
+
+The pools held one, four, two, two and one candidates. Row 106's range is
+the free-tag count update, whose condition is its only candidate. Row 107's
+is the prefix XOR across classes, whose position loop row 7 mutated and which
+now also loops over the two key families. Row 108's is the stage-1 probe
+enables, which drive the read enable of every filter copy's port since the
+scrub rewrote row 11's line. Row 109's is the free-entry search of the wait
+list, which moved to ``dmsn_cache_waits.sv`` with row 29's two identical
+lines. Row 110's is the append-room compare that the count sums rewrote.
 
 The draws of rows 96 to 105 took one ``--file`` each, two rows from each
 of ``dmsn_police.sv``, ``dmsn_police_count.sv`` and the collector's own
@@ -444,23 +471,22 @@ Rows Taken Out
 ==============
 
 The table gives every row that has left the table, the reason and the row
-that replaces it. Rows that left before a replacement was required have
-none.
+that replaces it. Row 14, whose copy did not build, has none.
 
 ==== ================================================================= ===========
 Id   Reason                                                            Replaced by
 ==== ================================================================= ===========
-2    Free-tag count update rewritten for the refund of diverted        --
+2    Free-tag count update rewritten for the refund of diverted        106
      segments
-7    Text repeated within the runner's window in the keyed hash unit   --
-11   Read enable of a filter copy rewritten by the filter scrub        --
+7    Text repeated within the runner's window in the keyed hash unit   107
+11   Read enable of a filter copy rewritten by the filter scrub        108
 13   Line removed from the collector                                   32
 14   Copy does not build                                               --
 28   Stale clear reworded and moved to ``dmsn_cache_fills.sv``         90
-29   Text stands twice, five lines apart                               --
+29   Text stands twice, five lines apart                               109
 30   Fill count update moved into the fill table of a channel, where   91
      only a port connection carries the replay's last beat
-44   Append-room compare rewritten by the reassembly count sums        --
+44   Append-room compare rewritten by the reassembly count sums        110
 61   Packet end rewritten for the beats that policing stops early      95
 72   Room check of a retried lookup reworded for the channel wait      92
      lists
