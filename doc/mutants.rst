@@ -182,7 +182,8 @@ A surviving mutant must be killed by a new test case or proved equivalent to
 the original RTL. At most two rows of the whole table may be waived, each with
 a written reason in section `Waivers`_. The proofs of section
 `Equivalence Proofs`_ are not rerun by ``make mutants``, because they take
-about an hour.
+about two hours, but each is bound to the sources it read by a digest
+(section `Proof Digests`_).
 
 Results
 =======
@@ -640,6 +641,36 @@ Id   Module                   Configuration                Result     Time
 104  ``dmsn_release`` small   ``formal/mutants/m104.sby``  PASS       1 s
 ==== ======================== ============================ ========== ===========
 
+Proof Digests
+=============
+
+A row counted as proved (``MUTANT_EQUIVALENT``) is trusted only while the
+sources of its proof are those that the proof passed on. When a proof
+passes, ``prove.py`` records the SHA-256 digest of every file that the proof
+reads in the digest table (``formal/mutants/digests.tsv``), one line per row
+and file. The files are the proof's own ``.eqy`` or ``.sby`` file and every
+file that it names, mutated or not, including the harnesses of the ``.sby``
+jobs. The mutated copy under ``build`` is recorded as the source file that the
+row's line is found in today, so an edit to that file also invalidates the
+proof. The digests are taken before the proof starts and written only when
+the same files still match after it ends, because a source edited during the
+run was not the one proved.
+
+Before any row is run, the runner compares the digests of every proved row
+with the current files. A proved row fails, as ``FAILED`` with its id and a
+request to rerun its proof, when it has no digest, when a recorded file has
+changed or gone, or when the proof now names a file that the digest lacks.
+The message lists those files. A proof that names a copy of a file other than
+the one the row's line is found in fails in the same way, which is how a line
+that a split moved into a new file shows that its proof must be updated. Such
+a row fails every ``make mutants`` run until its proof is rerun with
+
+::
+
+  python3 formal/mutants/prove.py N
+
+and the new digests are committed.
+
 Waivers
 =======
 
@@ -678,7 +709,8 @@ File                                Contents
                                     once in their unit
 ``scripts/mutants.py``              Drawing and running, operator list
 ``formal/mutants/prove.py``         Mutated copies and the eqy or SymbiYosys runs of
-                                    proved rows
+                                    proved rows, digests of passing proofs
+``formal/mutants/digests.tsv``      Digests of the sources of every passing proof
 ``formal/mutants/mN.eqy``           Gold and gate reads and strategies of mutant N
 ``formal/mutants/mN.sby``           SymbiYosys job of mutant N
 ``formal/mutants/after_reset.sv``   Reassembly outputs after reset, used by the

@@ -12,6 +12,7 @@ sources.
 import argparse
 import concurrent.futures
 import csv
+import hashlib
 import os
 import pathlib
 import re
@@ -22,6 +23,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 FOLLOW = ROOT / "dv" / "mutants_follow.tsv"
+PROOFS = ROOT / "formal" / "mutants"
+DIGESTS = PROOFS / "digests.tsv"
 BUILD = ROOT / os.environ.get("BUILD_DIR", "build")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "occurrence"]
 
@@ -245,6 +248,71 @@ def find(row):
     return place if isinstance(place, str) else (place[0], place[1] + 1)
 
 
+SOURCE = re.compile(r"[\w.-]*/[\w./-]+\.(?:sv|svh|v)\b")
+
+
+def proof_file(mutant):
+    for suffix in (".eqy", ".sby"):
+        path = PROOFS / f"m{mutant}{suffix}"
+        if path.exists():
+            return path
+    return None
+
+
+def proof_sources(row, found):
+    """Repository files that the row's proof reads, or the reason they are unknown.
+
+    The proof reads the mutated copy of the row's file under build, which is
+    counted as the source file that the row's line is found in today.
+    """
+    proof = proof_file(row["id"])
+    if proof is None:
+        return "no proof file"
+    sources = {proof.relative_to(ROOT).as_posix()}
+    copy = f"build/mutants-eqy/m{row['id']}/"
+    for line in proof.read_text().splitlines():
+        if line.lstrip().startswith("#"):
+            continue
+        for name in SOURCE.findall(line):
+            if name.startswith(copy):
+                if name[len(copy):] != pathlib.Path(found).name:
+                    return f"proof reads a copy of {name[len(copy):]}, the line is in {found}"
+                name = found
+            sources.add(name)
+    return sorted(sources)
+
+
+def digest(name):
+    path = ROOT / name
+    return hashlib.sha256(path.read_bytes()).hexdigest() if path.exists() else "missing"
+
+
+def read_digests():
+    recorded = {}
+    if DIGESTS.exists():
+        for line in DIGESTS.read_text().splitlines():
+            if line and not line.startswith("#"):
+                mutant, name, value = line.split("\t")
+                recorded.setdefault(mutant, {})[name] = value
+    return recorded
+
+
+def stale_proof(row, found):
+    """Why a proved row's proof must be rerun, or None when its digest holds."""
+    sources = proof_sources(row, found)
+    if isinstance(sources, str):
+        return sources
+    recorded = read_digests().get(row["id"])
+    if not recorded:
+        return "proof has no digest, rerun formal/mutants/prove.py " + row["id"]
+    changed = sorted(name for name in set(sources) | set(recorded)
+                     if recorded.get(name) != (digest(name) if name in sources else None))
+    if changed:
+        return (f"proof out of date ({', '.join(changed)}), "
+                f"rerun formal/mutants/prove.py {row['id']}")
+    return None
+
+
 def apply(row, folder):
     shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns(
         "build", "build-*", "build_*", BUILD.name, ".git", "__pycache__"))
@@ -302,6 +370,8 @@ def run(arguments):
     for row in rows:
         place = find(row)
         problem = place if isinstance(place, str) else None
+        if not problem and row["id"] in arguments.equivalent:
+            problem = stale_proof(row, place[0])
         if problem:
             print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} FAILED, "
                   f"{problem}: {row['old']}", file=sys.stderr)

@@ -11,6 +11,7 @@ The sources are left untouched.
 """
 
 import argparse
+import fcntl
 import os
 import pathlib
 import subprocess
@@ -20,6 +21,14 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "scripts"))
 
 import mutants  # noqa: E402
+
+HEADER = """\
+# Digests of the sources read by the proof of each proved mutant: the proof
+# file and every file that it names, with a mutated copy counted as the source
+# file of the row's line. Written by formal/mutants/prove.py when a proof
+# passes, and checked by scripts/mutants.py for the rows counted as proved.
+# id\tfile\tsha256
+"""
 
 
 def mutated_copy(row, place):
@@ -50,6 +59,10 @@ def prove(row, jobs):
     place = mutants.locate(row)
     if isinstance(place, str):
         return f"not proved, {place}"
+    sources = mutants.proof_sources(row, place[0])
+    if isinstance(sources, str):
+        return f"not proved, {sources}"
+    before = {name: mutants.digest(name) for name in sources}
     folder = mutated_copy(row, place)
 
     # The jobs name the copy under build, so they are moved with BUILD_DIR
@@ -62,9 +75,28 @@ def prove(row, jobs):
                             cwd=ROOT, capture_output=True, text=True)
     log = folder / f"{tool}.log"
     log.write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and (folder / "work" / "PASS").exists():
-        return "equivalent"
-    return f"not proved (see {log.relative_to(ROOT)})"
+    if result.returncode != 0 or not (folder / "work" / "PASS").exists():
+        return f"not proved (see {log.relative_to(ROOT)})"
+
+    # A source edited while the proof ran leaves the old digest in place
+    if any(mutants.digest(name) != value for name, value in before.items()):
+        return "equivalent, but the sources changed during the proof, so no digest"
+    record_digest(row["id"], before)
+    return "equivalent"
+
+
+def record_digest(mutant, sources):
+    """Replace the row's lines of the digest table, under a lock."""
+    lock_path = mutants.BUILD / "mutants-eqy" / "digests.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with lock_path.open("w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        recorded = mutants.read_digests()
+        recorded[mutant] = sources
+        lines = [f"{number}\t{name}\t{value}\n"
+                 for number in sorted(recorded, key=int)
+                 for name, value in sorted(recorded[number].items())]
+        mutants.DIGESTS.write_text(HEADER + "".join(lines))
 
 
 def main():
