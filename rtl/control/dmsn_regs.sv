@@ -1,9 +1,10 @@
 // ============================================================================
-// dmsn_regs.sv : AXI4-Lite register file, counters and interrupt
+// dmsn_regs.sv : AXI4-Lite register file, its port and read-back
 // ============================================================================
 
 module dmsn_regs
   import dmsn_pkg::*;
+  import dmsn_regs_pkg::*;
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -45,104 +46,12 @@ module dmsn_regs
     output logic                                    irq
 );
 
-  typedef logic [AXIL_DATA_BITS-1:0] word_t;
-
-  // ==========================================================================
-  // Register map
-  // ==========================================================================
-
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_ID = 12'h000;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_BUILD = 12'h004;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CTRL = 12'h008;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_STATUS = 12'h00c;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_INT_STATUS = 12'h010;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_INT_ENABLE = 12'h014;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE_LO = 12'h018;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE_HI = 12'h01c;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_BASE_LO = 12'h020;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_BASE_HI = 12'h024;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_SIZE = 12'h028;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_PRODUCER = 12'h02c;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_RING_CONSUMER = 12'h030;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CHAIN_LIMIT = 12'h034;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_DRAIN_GEN_LO = 12'h038;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_DRAIN_GEN_HI = 12'h03c;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CUR_GEN_LO = 12'h040;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CUR_GEN_HI = 12'h044;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_OLDEST_GEN_LO = 12'h048;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_OLDEST_GEN_HI = 12'h04c;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_FILTER_MAP = 12'h050;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_SNAPSHOT = 12'h054;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_VERSION = 12'h058;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEY_STATUS = 12'h05c;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_HOLD_WINDOW = 12'h060;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_HOLD_LIMIT = 12'h064;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_REASSEMBLY_STATUS = 12'h068;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_PARITY_LOG = 12'h06c;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE1_LO = 12'h070;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_TABLE_BASE1_HI = 12'h074;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_CACHE_RETIRED = 12'h078;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS = 12'h100;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_KEYS = 12'h200;
-  localparam logic [AXIL_ADDR_BITS-1:0] ADDRESS_COUNTERS_HIGH = 12'h300;
-
-  localparam word_t ID_VALUE = 32'h444d534e;
-  localparam word_t BUILD_VALUE = {16'(TRACKER_ENTRIES), 4'd0, 4'(CLASSES), 8'(BEAT_BYTES)};
-  localparam word_t VERSION_VALUE = {16'd0, RELEASE_MAJOR, RELEASE_MINOR};
-
-  // Counters 0 to 31 sit at 0x100 and the rest at 0x300, either side of the
-  // key banks, so address bit 9 extends the index taken from bits 7:3
-  localparam int BANK_COUNTERS = 32;
-  localparam int COUNTER_INDEX_BITS = 6;
-  localparam logic [COUNTER_INDEX_BITS:0] COUNTER_LIMIT = (COUNTER_INDEX_BITS + 1)'(COUNTERS);
-
-  typedef logic [COUNTER_INDEX_BITS-1:0] counter_index_t;
-
   if (int'(COUNTERS) > 2 * BANK_COUNTERS
       || int'(ADDRESS_COUNTERS) + 8 * BANK_COUNTERS != int'(ADDRESS_KEYS)
       || int'(ADDRESS_KEYS) + 8 * BANK_COUNTERS != int'(ADDRESS_COUNTERS_HIGH))
   begin : g_counter_check
     $error("counters must fit the two banks beside the key banks");
   end
-
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  localparam int CTRL_SCAN_ENABLE = 0;
-  localparam int CTRL_FIRST_MATCH = 1;
-  localparam int CTRL_ENGINE_ENABLE = 2;
-  localparam int CTRL_ENGINE_RESTART = 3;
-  localparam int CTRL_REASSEMBLY = 4;
-  localparam int CTRL_SCRUB_ENABLE = 5;
-  localparam word_t CTRL_WRITABLE = 32'h37;
-  localparam word_t CTRL_RESET = 32'h21;
-
-  localparam int HOLD_WINDOW_BITS = 31;
-  localparam logic [HOLD_WINDOW_BITS-1:0] HOLD_WINDOW_RESET = 31'h0000_ffff;
-  localparam word_t HOLD_LIMIT_RESET = 32'd4096;
-
-  localparam int KEY_STATUS_IN_USE = 0;
-  localparam int KEY_STATUS_FAMILY = 4;
-  localparam int KEY_STATUS_HOLDS = 16;
-
-  // Key word address: bank in bit 7, distance in 6:3, upper triangle in 2
-  localparam int KEY_BANK_BIT = 7;
-  localparam int KEY_DISTANCE_LSB = 3;
-  localparam int KEY_UPPER_BIT = 2;
-
-  function automatic word_t merge(input word_t old_value, input word_t data,
-                                  input logic [3:0] strobe);
-    word_t result;
-    for (int i = 0; i < 4; i++) begin
-      result[8*i+:8] = strobe[i] ? data[8*i+:8] : old_value[8*i+:8];
-    end
-    return result;
-  endfunction
-
-  function automatic logic counter_address(input logic [AXIL_ADDR_BITS-1:3] address);
-    return (address[AXIL_ADDR_BITS-1:10] == '0) && address[8]
-        && ({1'b0, address[9], address[7:3]} < COUNTER_LIMIT);
-  endfunction
 
   // ==========================================================================
   // Write channels, address and data taken independently
@@ -219,32 +128,12 @@ module dmsn_regs
   assign s_axil_bresp   = bresp_q;
 
   // ==========================================================================
-  // Stored registers
+  // Write decode
   // ==========================================================================
 
-  word_t                          ctrl_q;
-  logic                           scrub_enable_q;
-  logic                           restart_q;
-  logic                           snapshot_q;
-  causes_t                        int_status_q;
-  causes_t                        int_enable_q;
-  logic    [   AXI_ADDR_BITS-1:0] table_base_q;
-  logic    [   AXI_ADDR_BITS-1:0] table_base1;
-  logic    [   AXI_ADDR_BITS-1:0] ring_base_q;
-  logic    [                 4:0] ring_size_q;
-  logic    [                15:0] ring_producer_q;
-  logic    [                 7:0] chain_limit_q;
-  gen_t                           drain_gen_q;
-  logic    [HOLD_WINDOW_BITS-1:0] hold_window_q;
-  word_t                          hold_limit_q;
-  causes_t                        causes_q;
-  causes_t                        status_clear;
-  logic                           drain_reached_q;
-  word_t                          write_merged;
-  logic                           write_counter;
-  logic                           write_key;
-  logic                           write_key_bank;
-  logic    [        FAMILIES-1:0] bank_in_use;
+  logic                write_counter;
+  logic                write_key;
+  logic [FAMILIES-1:0] bank_in_use;
 
   assign write_counter = counter_address(write_address_q[AXIL_ADDR_BITS-1:3]);
   assign write_key = write_address_q[AXIL_ADDR_BITS-1:8] == ADDRESS_KEYS[AXIL_ADDR_BITS-1:8];
@@ -273,162 +162,70 @@ module dmsn_regs
     endcase
   end
 
-  // Merged write value for the addressed register
-  always_comb begin
-    case (write_address_q)
-      ADDRESS_CTRL: write_merged = merge(ctrl_q, write_data_q, write_strobe_q);
-      ADDRESS_INT_ENABLE: write_merged = merge(word_t'(int_enable_q), write_data_q, write_strobe_q);
-      ADDRESS_TABLE_BASE_LO: write_merged = merge(table_base_q[31:0], write_data_q, write_strobe_q);
-      ADDRESS_TABLE_BASE_HI:
-      write_merged = merge(table_base_q[63:32], write_data_q, write_strobe_q);
-      ADDRESS_RING_BASE_LO: write_merged = merge(ring_base_q[31:0], write_data_q, write_strobe_q);
-      ADDRESS_RING_BASE_HI: write_merged = merge(ring_base_q[63:32], write_data_q, write_strobe_q);
-      ADDRESS_RING_SIZE: write_merged = merge(word_t'(ring_size_q), write_data_q, write_strobe_q);
-      ADDRESS_RING_PRODUCER:
-      write_merged = merge(word_t'(ring_producer_q), write_data_q, write_strobe_q);
-      ADDRESS_CHAIN_LIMIT:
-      write_merged = merge(word_t'(chain_limit_q), write_data_q, write_strobe_q);
-      ADDRESS_DRAIN_GEN_LO: write_merged = merge(drain_gen_q[31:0], write_data_q, write_strobe_q);
-      ADDRESS_DRAIN_GEN_HI: write_merged = merge(drain_gen_q[63:32], write_data_q, write_strobe_q);
-      ADDRESS_HOLD_WINDOW:
-      write_merged = merge(word_t'(hold_window_q), write_data_q, write_strobe_q);
-      ADDRESS_HOLD_LIMIT: write_merged = merge(hold_limit_q, write_data_q, write_strobe_q);
-      ADDRESS_TABLE_BASE1_LO:
-      write_merged = merge(table_base1[31:0], write_data_q, write_strobe_q);
-      ADDRESS_TABLE_BASE1_HI:
-      write_merged = merge(table_base1[63:32], write_data_q, write_strobe_q);
-      default: write_merged = merge('0, write_data_q, write_strobe_q);
-    endcase
-  end
+  // ==========================================================================
+  // Stored registers
+  // ==========================================================================
 
-  // W1C clears only the bytes written
-  assign status_clear = (write_fire && write_address_q == ADDRESS_INT_STATUS) ? causes_t'(merge(
-      '0, write_data_q, write_strobe_q
-  )) : '0;
+  word_t                          ctrl_q;
+  logic                           snapshot_q;
+  causes_t                        int_enable_q;
+  logic    [   AXI_ADDR_BITS-1:0] table_base_q;
+  logic    [   AXI_ADDR_BITS-1:0] table_base1;
+  logic    [   AXI_ADDR_BITS-1:0] ring_base_q;
+  logic    [                 4:0] ring_size_q;
+  logic    [                15:0] ring_producer_q;
+  logic    [                 7:0] chain_limit_q;
+  gen_t                           drain_gen_q;
+  logic    [HOLD_WINDOW_BITS-1:0] hold_window_q;
+  word_t                          hold_limit_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_q          <= CTRL_RESET;
-      restart_q       <= 1'b0;
-      snapshot_q      <= 1'b0;
-      int_enable_q    <= '0;
-      table_base_q    <= '0;
-      ring_base_q     <= '0;
-      ring_size_q     <= '0;
-      ring_producer_q <= '0;
-      chain_limit_q   <= 8'd4;
-      drain_gen_q     <= '1;
-      hold_window_q   <= HOLD_WINDOW_RESET;
-      hold_limit_q    <= HOLD_LIMIT_RESET;
-    end else begin
-      restart_q  <= 1'b0;
-      snapshot_q <= 1'b0;
-      if (write_fire) begin
-        case (write_address_q)
-          ADDRESS_CTRL: begin
-            ctrl_q    <= write_merged & CTRL_WRITABLE;
-            restart_q <= write_merged[CTRL_ENGINE_RESTART] && write_strobe_q[0];
-          end
-          ADDRESS_INT_ENABLE:    int_enable_q <= causes_t'(write_merged);
-          ADDRESS_TABLE_BASE_LO: table_base_q[31:0] <= write_merged;
-          ADDRESS_TABLE_BASE_HI: table_base_q[63:32] <= write_merged;
-          ADDRESS_RING_BASE_LO:  ring_base_q[31:0] <= write_merged;
-          ADDRESS_RING_BASE_HI:  ring_base_q[63:32] <= write_merged;
-          ADDRESS_RING_SIZE:     ring_size_q <= write_merged[4:0];
-          ADDRESS_RING_PRODUCER: ring_producer_q <= write_merged[15:0];
-          ADDRESS_CHAIN_LIMIT:   chain_limit_q <= write_merged[7:0];
-          ADDRESS_DRAIN_GEN_LO:  drain_gen_q[31:0] <= write_merged;
-          ADDRESS_DRAIN_GEN_HI:  drain_gen_q[63:32] <= write_merged;
-          ADDRESS_SNAPSHOT:      snapshot_q <= write_merged[0] && write_strobe_q[0];
-          ADDRESS_HOLD_WINDOW:   hold_window_q <= write_merged[HOLD_WINDOW_BITS-1:0];
-          ADDRESS_HOLD_LIMIT:    hold_limit_q <= write_merged;
-          default:               ;
-        endcase
-      end
-    end
-  end
-
-  // The second channel's base exists in two-channel builds only, and reads
-  // zero and ignores writes in the others
-  if (CHANNELS > 1) begin : g_table_base1
-    logic [AXI_ADDR_BITS-1:0] table_base1_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        table_base1_q <= '0;
-      end else if (write_fire && write_address_q == ADDRESS_TABLE_BASE1_LO) begin
-        table_base1_q[31:0] <= write_merged;
-      end else if (write_fire && write_address_q == ADDRESS_TABLE_BASE1_HI) begin
-        table_base1_q[63:32] <= write_merged;
-      end
-    end
-
-    assign table_base1 = table_base1_q;
-  end else begin : g_one_channel
-    assign table_base1 = '0;
-  end
-
-  assign regs_config = '{
-          scan_enable: ctrl_q[CTRL_SCAN_ENABLE],
-          first_match_mode: ctrl_q[CTRL_FIRST_MATCH],
-          engine_enable: ctrl_q[CTRL_ENGINE_ENABLE],
-          table_base: table_base_q,
-          table_base1: table_base1,
-          ring_base: ring_base_q,
-          ring_size_log2: ring_size_q,
-          ring_producer: ring_producer_q,
-          chain_limit: chain_limit_q,
-          drain_gen: drain_gen_q,
-          reassembly_enable: ctrl_q[CTRL_REASSEMBLY],
-          hold_window: {1'b0, hold_window_q},
-          hold_limit: hold_limit_q,
-          scrub_enable: scrub_enable_q,
-          police_enable: police_enable,
-          police_rate: police_rate,
-          police_burst: police_burst
-      };
-
-  // The units end their own sweeps before INIT_DONE, and a CTRL write made
-  // during the sweep takes effect when it ends, so the scrubs wait for it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_enable_q <= 1'b0;
-    end else begin
-      scrub_enable_q <= ctrl_q[CTRL_SCRUB_ENABLE] && init_done;
-    end
-  end
-
-  assign regs_command_restart = restart_q;
+  dmsn_regs_config u_config (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done           (init_done),
+      .write_fire          (write_fire),
+      .write_address_q     (write_address_q),
+      .write_data_q        (write_data_q),
+      .write_strobe_q      (write_strobe_q),
+      .police_enable       (police_enable),
+      .police_rate         (police_rate),
+      .police_burst        (police_burst),
+      .regs_config         (regs_config),
+      .regs_command_restart(regs_command_restart),
+      .ctrl_q              (ctrl_q),
+      .snapshot_q          (snapshot_q),
+      .int_enable_q        (int_enable_q),
+      .table_base_q        (table_base_q),
+      .table_base1         (table_base1),
+      .ring_base_q         (ring_base_q),
+      .ring_size_q         (ring_size_q),
+      .ring_producer_q     (ring_producer_q),
+      .chain_limit_q       (chain_limit_q),
+      .drain_gen_q         (drain_gen_q),
+      .hold_window_q       (hold_window_q),
+      .hold_limit_q        (hold_limit_q)
+  );
 
   // ==========================================================================
   // Interrupts
   // ==========================================================================
 
-  logic oldest_high_above_q;
-  logic oldest_high_equal_q;
-  logic oldest_low_reached_q;
+  causes_t int_status_q;
 
-  // Drain compare in halves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      oldest_high_above_q  <= 1'b0;
-      oldest_high_equal_q  <= 1'b0;
-      oldest_low_reached_q <= 1'b0;
-      drain_reached_q      <= 1'b0;
-      causes_q             <= '0;
-      int_status_q         <= '0;
-      irq                  <= 1'b0;
-    end else begin
-      oldest_high_above_q <= release_regs_oldest_gen[63:32] > drain_gen_q[63:32];
-      oldest_high_equal_q <= release_regs_oldest_gen[63:32] == drain_gen_q[63:32];
-      oldest_low_reached_q <= release_regs_oldest_gen[31:0] >= drain_gen_q[31:0];
-      drain_reached_q <= oldest_high_above_q || (oldest_high_equal_q && oldest_low_reached_q);
-      causes_q <= causes;
-      int_status_q         <= (int_status_q & ~status_clear) | causes_q
-                            | (causes_t'(drain_reached_q) << CAUSE_DRAIN_REACHED);
-      irq <= |(int_status_q & int_enable_q);
-    end
-  end
+  dmsn_regs_interrupts u_interrupts (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .causes                 (causes),
+      .release_regs_oldest_gen(release_regs_oldest_gen),
+      .drain_gen_q            (drain_gen_q),
+      .int_enable_q           (int_enable_q),
+      .write_fire             (write_fire),
+      .write_address_q        (write_address_q),
+      .write_data_q           (write_data_q),
+      .write_strobe_q         (write_strobe_q),
+      .int_status_q           (int_status_q),
+      .irq                    (irq)
+  );
 
   // ==========================================================================
   // Parity log
@@ -663,91 +460,22 @@ module dmsn_regs
   // Key banks
   // ==========================================================================
 
-  typedef logic [KEY_TRIANGLE_BITS-1:0] triangle_t;
-  typedef triangle_t [FAMILIES-1:0][DISTANCES-1:0] triangles_t;
-  typedef logic [$clog2(DISTANCES)-1:0] distance_t;
-
-  localparam key_matrix_t KEY_IDENTITY = key_matrix_t'(64'h8040_2010_0804_0201);
-
-  // K = L U over GF(2), both triangles with a unit diagonal
-  function automatic key_matrix_t key_matrix(input triangle_t lower, input triangle_t upper);
-    key_matrix_t lower_rows;
-    key_matrix_t upper_columns;
-    key_matrix_t result;
-    lower_rows    = KEY_IDENTITY;
-    upper_columns = KEY_IDENTITY;
-    for (int r = 1; r < 8; r++) begin
-      for (int c = 0; c < r; c++) begin
-        lower_rows[r][c]    = lower[r*(r-1)/2+c];
-        upper_columns[r][c] = upper[r*(r-1)/2+c];
-      end
-    end
-    for (int r = 0; r < 8; r++) begin
-      for (int c = 0; c < 8; c++) begin
-        result[r][c] = ^(lower_rows[r] & upper_columns[c]);
-      end
-    end
-    return result;
-  endfunction
-
-  triangles_t  key_lower_q;
-  triangles_t  key_upper_q;
-  key_banks_t  key_q;
-  logic        key_flush_q;
-  logic        key_write_accept;
-  distance_t   write_key_distance;
-  logic        write_key_upper;
-  triangle_t   write_key_stored;
-  triangle_t   write_key_merged;
-  triangle_t   key_lower_next;
-  triangle_t   key_upper_next;
-  key_matrix_t key_matrix_next;
-
-  assign write_key_bank = write_address_q[KEY_BANK_BIT];
-  assign write_key_distance = write_address_q[KEY_DISTANCE_LSB+:$bits(distance_t)];
-  assign write_key_upper = write_address_q[KEY_UPPER_BIT];
-
-  // A key write to a bank in use is refused
-  assign bank_in_use[FAMILY_A] = |(bloom_regs_holds & ~bloom_regs_family)
-                              || command_regs_key_claim[FAMILY_A];
-  assign bank_in_use[FAMILY_B] = |(bloom_regs_holds & bloom_regs_family)
-                              || command_regs_key_claim[FAMILY_B];
-  assign key_write_refused = write_key && bank_in_use[write_key_bank];
-  assign key_write_accept = write_fire && write_key && !key_write_refused;
-
-  // Strobes merge into the stored triangle, and the matrix is formed from the
-  // merged word and the other triangle of the same distance
-  always_comb begin
-    key_lower_next   = key_lower_q[write_key_bank][write_key_distance];
-    key_upper_next   = key_upper_q[write_key_bank][write_key_distance];
-    write_key_stored = write_key_upper ? key_upper_next : key_lower_next;
-    write_key_merged = triangle_t'(merge(word_t'(write_key_stored), write_data_q, write_strobe_q));
-    if (write_key_upper) begin
-      key_upper_next = write_key_merged;
-    end else begin
-      key_lower_next = write_key_merged;
-    end
-    key_matrix_next = key_matrix(key_lower_next, key_upper_next);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_lower_q <= '0;
-      key_upper_q <= '0;
-      key_q       <= key_banks_t'({FAMILIES * DISTANCES{KEY_IDENTITY}});
-      key_flush_q <= 1'b0;
-    end else begin
-      key_flush_q <= key_write_accept;
-      if (key_write_accept) begin
-        key_lower_q[write_key_bank][write_key_distance] <= key_lower_next;
-        key_upper_q[write_key_bank][write_key_distance] <= key_upper_next;
-        key_q[write_key_bank][write_key_distance]       <= key_matrix_next;
-      end
-    end
-  end
-
-  assign regs_key               = key_q;
-  assign regs_command_key_flush = key_flush_q;
+  dmsn_regs_keys u_keys (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .write_fire            (write_fire),
+      .write_key             (write_key),
+      .write_address_q       (write_address_q),
+      .write_data_q          (write_data_q),
+      .write_strobe_q        (write_strobe_q),
+      .command_regs_key_claim(command_regs_key_claim),
+      .bloom_regs_family     (bloom_regs_family),
+      .bloom_regs_holds      (bloom_regs_holds),
+      .regs_key              (regs_key),
+      .regs_command_key_flush(regs_command_key_flush),
+      .bank_in_use           (bank_in_use),
+      .key_write_refused     (key_write_refused)
+  );
 
   // ==========================================================================
   // Reassembly status and retired ways
