@@ -16,4 +16,12 @@ dmsn_release_checker.sv
 dmsn_command_checker.sv
 dmsn_axi_read_checker.sv
 dmsn_regs_checker.sv
+dmsn_regs_interrupts_checker.sv
+dmsn_regs_keys_checker.sv
+dmsn_regs_reassembly_checker.sv
+dmsn_regs_parity_checker.sv
+dmsn_regs_police_checker.sv
+dmsn_regs_cover.sv
+dmsn_regs_interrupts_cover.sv
+dmsn_regs_keys_cover.sv
 dmsn_top_checker.sv
