@@ -14,6 +14,7 @@ dmsn_cache_checker.sv
 dmsn_compare_checker.sv
 dmsn_release_checker.sv
 dmsn_command_checker.sv
+dmsn_command_cover.sv
 dmsn_axi_read_checker.sv
 dmsn_regs_checker.sv
 dmsn_regs_interrupts_checker.sv

@@ -6,4 +6,5 @@
 ../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/common/dmsn_fifo.sv
 ../../../rtl/checkers/dmsn_command_checker.sv
+../../../rtl/checkers/dmsn_command_cover.sv
 dmsn_command_tb.sv
