@@ -1,9 +1,10 @@
 // ============================================================================
-// dmsn_ingress.sv : input arbiter, hold decision, packet tags and lines
+// dmsn_ingress.sv : input arbiter, beat pipeline, packet tags and lines
 // ============================================================================
 
 module dmsn_ingress
   import dmsn_pkg::*;
+  import dmsn_ingress_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -87,23 +88,16 @@ module dmsn_ingress
     output causes_t        ingress_causes
 );
 
-  localparam int FULL_BEATS = LARGEST_PACKET / BEAT_BYTES;
-  localparam int BEATS_BITS = $clog2(FULL_BEATS + 1);
-  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int LINE_COUNT_BITS = LINE_BITS + 1;
   localparam int CREDIT_BITS = $clog2(COLLECTOR_DEPTH + 1);
   localparam int TAG_COUNT_BITS = TAG_BITS + 1;
   localparam int GAP_BITS = $clog2(HOLD_GAP + 1);
-  localparam int USER_FIELD_BITS = TUSER_IN_BITS - 1;
 
-  typedef logic [BEAT_COUNT_BITS-1:0] count_t;
   typedef logic [BEATS_BITS-1:0] beats_t;
   typedef logic [LINE_COUNT_BITS-1:0] line_count_t;
-  typedef logic [FLOW_FIELD_BITS-1:0] flow_field_t;
 
   localparam beats_t LAST_FULL_BEAT = beats_t'(FULL_BEATS);
   localparam line_count_t FIRST_BEAT_LINES = line_count_t'(2);
-  localparam flow_field_t FLOW_LIMIT = flow_field_t'(FLOWS);
   localparam logic [GAP_BITS-1:0] PACKET_GAP_COUNT = GAP_BITS'(unsigned'(PACKET_GAP));
   localparam logic [GAP_BITS-1:0] HOLD_GAP_COUNT = GAP_BITS'(unsigned'(HOLD_GAP));
 
@@ -113,34 +107,6 @@ module dmsn_ingress
   if (LINE_BYTES % BEAT_BYTES != 0) begin : g_line_check
     $error("a history line must hold a whole number of beats");
   end
-
-  // Policing taken at the packet's first beat, with the rate until the refill
-  typedef struct packed {
-    police_mode_e  mode;
-    group_t        group;
-    police_burst_t burst;
-    police_rate_t  rate;
-  } packet_police_t;
-
-  // Beat record between stages
-  typedef struct packed {
-    logic                       first;
-    logic                       last;
-    logic                       released;
-    beat_data_t                 data;
-    pos_t                       offset;
-    logic [BEAT_COUNT_BITS-1:0] count;
-    length_t                    length;
-    logic                       cut;
-    logic                       opens_line;
-    logic [1:0]                 lines_used;
-    filter_map_t                map;
-    logic [BEAT_INDEX_BITS-1:0] beat_index;
-    gen_t                       generation;
-    logic                       first_match_mode;
-    packet_police_t             police;
-    tuser_in_t                  user;
-  } stage_beat_t;
 
   // ==========================================================================
   // Stage 0: arbiter and acceptance
@@ -304,117 +270,62 @@ module dmsn_ingress
   // Stage 1: byte count, faults and hole lookup
   // ==========================================================================
 
-  logic                            valid_s1;
-  stage_beat_t                     beat_s1;
-  logic        [   BEAT_BYTES-1:0] keep_s1;
-  logic                            takes_s1;
-  logic                            has_bytes_s1;
-  logic                            cut_event_s1;
-  logic                            stall_s1;
-  logic                            tracked_s1;
-  logic                            range_fault_s1;
-  logic                            context_read_s1;
-  logic        [TUSER_IN_BITS-1:0] packet_user_q;
-  logic                            packet_stream_q;
-  seq_t                            tcp_running_q;
-  logic                            flow_in_range;
+  logic                              valid_s1;
+  stage_beat_t                       beat_s1;
+  logic                              stall_s1;
+  logic                              context_read_s1;
+  logic                              cut_event_s1;
+  logic        [  TUSER_IN_BITS-1:0] packet_user_q;
+  logic        [BEAT_COUNT_BITS-1:0] count_s1;
+  length_t                           length_s1;
+  seq_t                              tcp_length_s1;
+  logic                              stream_s1;
+  logic                              fault_s1;
+  logic                              port_s1;
+  logic                              lookup_s1;
 
-  // Flow range checked at acceptance so that the context read starts from a flop
-  assign flow_in_range = (in_user.flow < FLOW_LIMIT);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1        <= 1'b0;
-      stall_s1        <= 1'b0;
-      context_read_s1 <= 1'b0;
-    end else begin
-      valid_s1        <= accept;
-      stall_s1        <= s_axis_tvalid && !s_axis_tready;
-      context_read_s1 <= accept_first && in_user.stream && flow_in_range;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      beat_s1.first            <= !in_packet_q;
-      beat_s1.last             <= in_last;
-      beat_s1.released         <= from_release;
-      beat_s1.data             <= beat_data_t'(in_data);
-      beat_s1.offset           <= pos_t'(beats_before) << BEAT_SHIFT;
-      beat_s1.count            <= '0;
-      beat_s1.length           <= '0;
-      beat_s1.cut              <= cut_before || cut_event || in_cut;
-      beat_s1.opens_line       <= opens_line;
-      beat_s1.lines_used       <= lines_used;
-      beat_s1.map              <= in_packet_q ? packet_map_q : command_ingress_map;
-      beat_s1.beat_index       <= beats_before[BEAT_INDEX_BITS-1:0];
-      beat_s1.generation       <= command_ingress_generation;
-      beat_s1.first_match_mode <= regs_ingress_first_match;
-      beat_s1.police           <= police_accept;
-      beat_s1.user             <= in_user;
-      keep_s1                  <= in_keep;
-      takes_s1                 <= takes;
-      has_bytes_s1             <= has_bytes;
-      cut_event_s1             <= cut_event;
-      tracked_s1               <= in_user.stream && flow_in_range;
-      range_fault_s1           <= in_user.stream && !flow_in_range;
-    end
-  end
-
-  // Bytes from bit 0 up to the first clear keep bit
-  logic    [BEAT_COUNT_BITS-1:0] keep_run;
-  logic                          keep_hole;
-  logic    [BEAT_COUNT_BITS-1:0] count_s1;
-  logic    [BEAT_COUNT_BITS-1:0] tcp_count_s1;
-  length_t                       length_s1;
-  seq_t                          tcp_length_s1;
-  logic                          stream_s1;
-  logic                          user_changed;
-  logic                          fault_s1;
-  logic                          port_s1;
-
-  always_comb begin
-    keep_run = BEAT_COUNT_BITS'(BEAT_BYTES);
-    for (int index = BEAT_BYTES - 1; index >= 0; index--) begin
-      if (!keep_s1[index]) begin
-        keep_run = count_t'(index);
-      end
-    end
-  end
-
-  assign keep_hole = ((keep_s1 + 1'b1) & keep_s1) != '0;
-  assign count_s1 = !takes_s1 ? '0 : beat_s1.last ? keep_run : BEAT_COUNT_BITS'(BEAT_BYTES);
-  assign length_s1 = length_t'(beat_s1.offset) + length_t'(count_s1);
-
-  // The TCP length counts the bytes after an oversize cut as well
-  assign tcp_count_s1 = !has_bytes_s1 ? '0 : beat_s1.last ? keep_run : BEAT_COUNT_BITS'(BEAT_BYTES);
-  assign tcp_length_s1 = (beat_s1.first ? '0 : tcp_running_q) + SEQ_BITS'(tcp_count_s1);
-
-  assign port_s1 = valid_s1 && !beat_s1.released;
-  assign stream_s1 = beat_s1.first ? tracked_s1 : packet_stream_q;
-  assign user_changed = !beat_s1.first
-                      && (beat_s1.user[USER_FIELD_BITS-1:0] != packet_user_q[USER_FIELD_BITS-1:0]);
-  assign fault_s1 = !beat_s1.released
-                  && ((beat_s1.last ? keep_hole : !(&keep_s1)) || user_changed
-                      || (beat_s1.user.eos != beat_s1.last)
-                      || (beat_s1.first && range_fault_s1));
-
-  always_ff @(posedge clk) begin
-    if (valid_s1 && beat_s1.first) begin
-      packet_user_q   <= beat_s1.user;
-      packet_stream_q <= tracked_s1;
-    end
-    if (valid_s1) begin
-      tcp_running_q <= tcp_length_s1;
-    end
-  end
-
-  // A port segment of a tracked flow looks up its hole entry
-  logic lookup_s1;
-
-  assign lookup_s1 = port_s1 && beat_s1.first && tracked_s1;
-  assign ingress_reassembly_lookup_valid = lookup_s1;
-  assign ingress_reassembly_lookup_flow = beat_s1.user.flow[FLOW_BITS-1:0];
+  dmsn_ingress_capture u_capture (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .command_ingress_map            (command_ingress_map),
+      .command_ingress_generation     (command_ingress_generation),
+      .regs_ingress_first_match       (regs_ingress_first_match),
+      .s_axis_tvalid                  (s_axis_tvalid),
+      .s_axis_tready                  (s_axis_tready),
+      .accept                         (accept),
+      .accept_first                   (accept_first),
+      .in_packet_q                    (in_packet_q),
+      .packet_map_q                   (packet_map_q),
+      .from_release                   (from_release),
+      .in_data                        (in_data),
+      .in_keep                        (in_keep),
+      .in_last                        (in_last),
+      .in_user                        (in_user),
+      .in_cut                         (in_cut),
+      .has_bytes                      (has_bytes),
+      .beats_before                   (beats_before),
+      .cut_before                     (cut_before),
+      .cut_event                      (cut_event),
+      .takes                          (takes),
+      .opens_line                     (opens_line),
+      .lines_used                     (lines_used),
+      .police_accept                  (police_accept),
+      .valid_s1                       (valid_s1),
+      .beat_s1                        (beat_s1),
+      .stall_s1                       (stall_s1),
+      .context_read_s1                (context_read_s1),
+      .cut_event_s1                   (cut_event_s1),
+      .packet_user_q                  (packet_user_q),
+      .count_s1                       (count_s1),
+      .length_s1                      (length_s1),
+      .tcp_length_s1                  (tcp_length_s1),
+      .stream_s1                      (stream_s1),
+      .fault_s1                       (fault_s1),
+      .port_s1                        (port_s1),
+      .lookup_s1                      (lookup_s1),
+      .ingress_reassembly_lookup_valid(ingress_reassembly_lookup_valid),
+      .ingress_reassembly_lookup_flow (ingress_reassembly_lookup_flow)
+  );
 
   // ==========================================================================
   // Stages 2 and 3: flow context and class
@@ -525,79 +436,40 @@ module dmsn_ingress
   // Stage 3: hold decision
   // ==========================================================================
 
-  // The flow's entry as the reassembly buffer sees it in this cycle
-  logic found;
-  logic holding;
-  logic contiguous;
-  logic hold_new;
-  logic hold_append;
-  logic joins;
-  logic refuse_join;
-  logic off_join;
-  logic refused;
-  logic divert_first;
-  logic packet_divert_q;
-
-  assign found = lookup_s3 && reassembly_ingress_found;
-  assign holding = found && !reassembly_ingress_hole.releasing;
-  assign contiguous = (beat_s3.user.seq == reassembly_ingress_hole.tcp_end);
-
-  assign joins = found && reassembly_ingress_hole.releasing && !zero_s3;
-  assign hold_new = lookup_s3 && !found && ahead_s3 && reassembly_ingress_room_new;
-  assign hold_append = holding && ahead_s3 && contiguous && reassembly_ingress_room_append;
-  // With reassembly off, a segment of a flow that still holds segments
-  // flushes them and joins, so it never overtakes them
-  assign off_join = holding && !regs_ingress_reassembly_enable && !zero_s3;
-  assign refuse_join = holding && ((ahead_any_s3 && !hold_append) || off_join);
-  assign refused = (holding && ahead_any_s3 && !hold_append)
-                 || (lookup_s3 && !found && ahead_s3 && !hold_new);
-  assign divert_first = joins || hold_new || hold_append || refuse_join;
-  assign divert_s3 = valid_s3 && (beat_s3.first ? divert_first : packet_divert_q);
-
-
-  always_comb begin
-    ingress_reassembly_hold.op = HOLE_HOLD;
-    if (joins) begin
-      ingress_reassembly_hold.op = HOLE_JOIN;
-    end else if (refuse_join) begin
-      ingress_reassembly_hold.op = HOLE_REFUSE_JOIN;
-    end
-  end
-
-  assign ingress_reassembly_hold_valid = divert_first;
-  assign ingress_reassembly_hold.found = found;
-  assign ingress_reassembly_hold.entry = reassembly_ingress_entry;
-  assign ingress_reassembly_hold.user = beat_s3.user;
-
-  // Every beat of a diverted segment goes to the buffer
-  assign ingress_reassembly_write_valid = divert_s3;
-  assign ingress_reassembly_write.last = beat_s3.last;
-  assign ingress_reassembly_write.data = beat_s3.data;
-  assign ingress_reassembly_write.count = beat_s3.count;
-  assign ingress_reassembly_write.length = beat_s3.length;
-  assign ingress_reassembly_write.cut = beat_s3.cut;
-  assign ingress_reassembly_write.tcp_end = tcp_end_s3;
-
-  // A scanned segment of a holding flow may release it at its last beat
-  logic  packet_holding_q;
-  hole_t packet_entry_q;
-  seq_t  packet_start_q;
+  logic  hold_new;
+  logic  hold_append;
+  logic  refused;
   logic  holding_s3;
   hole_t entry_s3;
   seq_t  start_s3;
 
-  assign holding_s3 = beat_s3.first ? (holding && !divert_first) : packet_holding_q;
-  assign entry_s3   = beat_s3.first ? reassembly_ingress_entry : packet_entry_q;
-  assign start_s3   = beat_s3.first ? reassembly_ingress_hole.start : packet_start_q;
-
-  always_ff @(posedge clk) begin
-    if (valid_s3 && beat_s3.first) begin
-      packet_divert_q  <= divert_first;
-      packet_holding_q <= holding && !divert_first;
-      packet_entry_q   <= reassembly_ingress_entry;
-      packet_start_q   <= reassembly_ingress_hole.start;
-    end
-  end
+  dmsn_ingress_hold u_hold (
+      .clk                           (clk),
+      .regs_ingress_reassembly_enable(regs_ingress_reassembly_enable),
+      .valid_s3                      (valid_s3),
+      .beat_s3                       (beat_s3),
+      .lookup_s3                     (lookup_s3),
+      .zero_s3                       (zero_s3),
+      .ahead_s3                      (ahead_s3),
+      .ahead_any_s3                  (ahead_any_s3),
+      .tcp_end_s3                    (tcp_end_s3),
+      .reassembly_ingress_found      (reassembly_ingress_found),
+      .reassembly_ingress_entry      (reassembly_ingress_entry),
+      .reassembly_ingress_hole       (reassembly_ingress_hole),
+      .reassembly_ingress_room_new   (reassembly_ingress_room_new),
+      .reassembly_ingress_room_append(reassembly_ingress_room_append),
+      .divert_s3                     (divert_s3),
+      .hold_new                      (hold_new),
+      .hold_append                   (hold_append),
+      .refused                       (refused),
+      .holding_s3                    (holding_s3),
+      .entry_s3                      (entry_s3),
+      .start_s3                      (start_s3),
+      .ingress_reassembly_hold_valid (ingress_reassembly_hold_valid),
+      .ingress_reassembly_hold       (ingress_reassembly_hold),
+      .ingress_reassembly_write_valid(ingress_reassembly_write_valid),
+      .ingress_reassembly_write      (ingress_reassembly_write)
+  );
 
   // ==========================================================================
   // Stage 3: tags and lines of scanned beats
@@ -705,7 +577,6 @@ module dmsn_ingress
   logic  holding_s4;
   hole_t entry_s4;
   seq_t  start_s4;
-  logic  scanned_s4;
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
@@ -722,71 +593,39 @@ module dmsn_ingress
     end
   end
 
-  assign scanned_s4 = valid_s4 && !divert_s4;
-
-  // Line reservations end at stage 3
-  wire lines_unused;
-  assign lines_unused = ^{beat_s4.opens_line, beat_s4.lines_used};
-
-  // The rate ends in the refill at stage 2
-  wire rate_unused;
-  assign rate_unused = ^beat_s4.police.rate;
-
-  assign ingress_window_valid = scanned_s4;
-  assign ingress_window_beat.meta.tag = tag_s4;
-  assign ingress_window_beat.meta.offset = beat_s4.offset;
-  assign ingress_window_beat.meta.count = beat_s4.count;
-  assign ingress_window_beat.meta.first = beat_s4.first;
-  assign ingress_window_beat.meta.last = beat_s4.last;
-  assign ingress_window_beat.meta.carried = carried_s4;
-  assign ingress_window_beat.meta.map = beat_s4.map;
-  assign ingress_window_beat.meta.police.mode = beat_s4.police.mode;
-  assign ingress_window_beat.meta.police.group = beat_s4.police.group;
-  assign ingress_window_beat.meta.police.fresh = fresh_s4;
-  assign ingress_window_beat.meta.police.burst = beat_s4.police.burst;
-  assign ingress_window_beat.meta.police.refill = refill_s4;
-  assign ingress_window_beat.data = beat_s4.data;
-  assign ingress_window_beat.carry = tail_s4[TAIL_BYTES-1-:HISTORY_BYTES];
-
-  // Tail line holds the carried bytes right-aligned, byte 0 unused
-  assign ingress_history_tail_valid = scanned_s4 && beat_s4.first;
-  assign ingress_history_tail_line = tail_line_s4;
-  assign ingress_history_tail_data = line_data_t'({tail_s4, 8'h00});
-
-  assign ingress_history_write_valid = scanned_s4 && (beat_s4.count != '0);
-  assign ingress_history_write.line = line_s4;
-  assign ingress_history_write.beat = beat_s4.beat_index;
-  assign ingress_history_write.data = beat_s4.data;
-
-  assign ingress_history_start_valid = scanned_s4 && beat_s4.first;
-  assign ingress_history_start_tag = tag_s4;
-  assign ingress_history_start_info.generation = beat_s4.generation;
-  assign ingress_history_start_info.group_mask = beat_s4.user.group_mask;
-  assign ingress_history_start_info.carried = carried_s4;
-  assign ingress_history_start_info.first_match_mode = beat_s4.first_match_mode;
-  assign ingress_history_start_info.gap = gap_s4;
-  assign ingress_history_start_info.held = beat_s4.released;
-  assign ingress_history_start_info.first_line = tail_line_s4;
-  assign ingress_history_start_info.user = beat_s4.user;
-
-  assign ingress_history_end_valid = scanned_s4 && beat_s4.last;
-  assign ingress_history_end_tag = tag_s4;
-  assign ingress_history_end_info.length = beat_s4.length;
-  assign ingress_history_end_info.oversize = beat_s4.cut;
-
-  // Release compare of the context after the packet with the held start
-  seq_t after_distance;
-  logic release_fill;
-  logic release_flush;
-
-  assign after_distance = after_seq_s4 - start_s4;
-  assign release_fill = after_valid_s4 && (after_seq_s4 == start_s4);
-  assign release_flush = !after_valid_s4 || ((after_distance != '0) && !after_distance[SEQ_BITS-1]);
-
-  assign ingress_reassembly_release_valid = scanned_s4 && beat_s4.last && !beat_s4.released
-                                          && holding_s4 && (release_fill || release_flush);
-  assign ingress_reassembly_release.fill = release_fill;
-  assign ingress_reassembly_release.entry = entry_s4;
+  dmsn_ingress_output u_output (
+      .valid_s4                        (valid_s4),
+      .beat_s4                         (beat_s4),
+      .divert_s4                       (divert_s4),
+      .fresh_s4                        (fresh_s4),
+      .refill_s4                       (refill_s4),
+      .tag_s4                          (tag_s4),
+      .tail_line_s4                    (tail_line_s4),
+      .line_s4                         (line_s4),
+      .holding_s4                      (holding_s4),
+      .entry_s4                        (entry_s4),
+      .start_s4                        (start_s4),
+      .carried_s4                      (carried_s4),
+      .gap_s4                          (gap_s4),
+      .tail_s4                         (tail_s4),
+      .after_valid_s4                  (after_valid_s4),
+      .after_seq_s4                    (after_seq_s4),
+      .ingress_window_valid            (ingress_window_valid),
+      .ingress_window_beat             (ingress_window_beat),
+      .ingress_history_tail_valid      (ingress_history_tail_valid),
+      .ingress_history_tail_line       (ingress_history_tail_line),
+      .ingress_history_tail_data       (ingress_history_tail_data),
+      .ingress_history_write_valid     (ingress_history_write_valid),
+      .ingress_history_write           (ingress_history_write),
+      .ingress_history_start_valid     (ingress_history_start_valid),
+      .ingress_history_start_tag       (ingress_history_start_tag),
+      .ingress_history_start_info      (ingress_history_start_info),
+      .ingress_history_end_valid       (ingress_history_end_valid),
+      .ingress_history_end_tag         (ingress_history_end_tag),
+      .ingress_history_end_info        (ingress_history_end_info),
+      .ingress_reassembly_release_valid(ingress_reassembly_release_valid),
+      .ingress_reassembly_release      (ingress_reassembly_release)
+  );
 
   // Nothing from the port is in progress or in flight
   assign ingress_reassembly_quiet = !(in_packet_q && !packet_released_q) && !port_s1

@@ -5,6 +5,10 @@
 ../../../rtl/front/dmsn_flow_context.sv
 ../../../rtl/front/dmsn_rate_match.sv
 ../../../rtl/front/dmsn_ingress_police.sv
+../../../rtl/front/dmsn_ingress_pkg.sv
+../../../rtl/front/dmsn_ingress_capture.sv
+../../../rtl/front/dmsn_ingress_hold.sv
+../../../rtl/front/dmsn_ingress_output.sv
 ../../../rtl/front/dmsn_ingress.sv
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv
