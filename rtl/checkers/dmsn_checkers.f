@@ -3,6 +3,10 @@ dmsn_fifo_checker.sv
 dmsn_fifo_dual_checker.sv
 dmsn_rate_match_checker.sv
 dmsn_ingress_checker.sv
+dmsn_ingress_police_checker.sv
+dmsn_ingress_hold_checker.sv
+dmsn_ingress_context_checker.sv
+dmsn_ingress_rate_checker.sv
 dmsn_reassembly_checker.sv
 dmsn_window_checker.sv
 dmsn_hash_checker.sv

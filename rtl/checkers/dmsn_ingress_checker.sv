@@ -1,5 +1,5 @@
 // ============================================================================
-// dmsn_ingress_checker.sv : ingress, flow context and hold assertions
+// dmsn_ingress_checker.sv : ingress acceptance, pipeline and history assertions
 // ============================================================================
 
 module dmsn_ingress_checker
@@ -23,9 +23,8 @@ module dmsn_ingress_checker
     input logic           [                  LINE_BITS:0] free_lines_q,
     input logic           [$clog2(COLLECTOR_DEPTH+1)-1:0] credits_q,
     input logic           [                   TAG_BITS:0] free_tags_q,
-    input logic           [$clog2(MISS_ALLOWANCE+2*REPORT_BEATS_MAX+1)-1:0] debt_q,
     input logic                                           within_allowance,
-    input logic           [$clog2(HOLD_GAP+1)-1:0] gap_q,
+    input logic           [       $clog2(HOLD_GAP+1)-1:0] gap_q,
     input logic                                           in_last,
     input logic                                           collector_ingress_lower,
     input logic                                           release_ingress_settle_valid,
@@ -43,9 +42,6 @@ module dmsn_ingress_checker
     input logic                                           ingress_history_start_valid,
     input tag_t                                           ingress_history_start_tag,
     input logic                                           ingress_history_end_valid,
-    input logic                                           context_open_s2,
-    input logic                                           context_commit_s3,
-    input logic                                           context_commit_s4,
     input logic                                           release_ingress_lines_free_valid,
     input logic           [                  LINE_BITS:0] release_ingress_lines_free_count,
     input logic                                           release_ingress_tag_free,
@@ -63,28 +59,16 @@ module dmsn_ingress_checker
     input logic            first_s2,
     input logic            first_s3,
     input logic            released_s1,
-    input logic            released_s3,
     input logic      [1:0] lines_used_s1,
     input logic      [1:0] lines_used_s2,
     input logic      [1:0] lines_used_s3,
     input logic            divert_s3,
     input logic            divert_s4,
-    input seq_t            seq_s3,
     input tuser_in_t       user_s4,
 
-    // Hold decision
-    input logic          lookup_s2,
-    input logic          reassembly_ingress_holding_s2,
-    input logic          lookup_s3,
-    input logic          zero_s3,
-    input logic          ahead_s3,
-    input logic          reassembly_ingress_found,
-    input hole_view_t    reassembly_ingress_hole,
-    input logic          reassembly_ingress_room_new,
-    input logic          reassembly_ingress_room_append,
-    input logic          ingress_reassembly_hold_valid,
-    input hold_request_t ingress_reassembly_hold,
-    input logic          ingress_reassembly_write_valid,
+    // Decision wait
+    input logic lookup_s2,
+    input logic reassembly_ingress_holding_s2,
 
     // Release
     input logic             release_pending,
@@ -94,19 +78,13 @@ module dmsn_ingress_checker
     input logic             ingress_reassembly_release_valid,
     input release_request_t ingress_reassembly_release,
 
-    // Flow context writes and rows
+    // Flow context writes, reached by name since the flow context has no port
+    // for them
     input logic                         context_sweeping,
     input logic                         context_write_enable,
     input logic [        FLOW_BITS-1:0] context_write_address,
-    input logic [SEQ_BITS+CARRY_BITS:0] context_write_data,
-    input logic                         context_behind_packet,
-    input logic                         context_behind_unchanged,
-    input logic                         context_zero_unchanged
+    input logic [SEQ_BITS+CARRY_BITS:0] context_write_data
 );
-
-  localparam int DEBT_BITS = $clog2(MISS_ALLOWANCE + 2 * REPORT_BEATS_MAX + 1);
-  localparam logic [DEBT_BITS-1:0] ALLOWANCE = DEBT_BITS'(OUTPUT_ALLOWANCE);
-  localparam logic [DEBT_BITS-1:0] DEBT_LIMIT = DEBT_BITS'(MISS_ALLOWANCE + REPORT_BEATS_MAX);
 
   localparam int PIPELINE_LATENCY = 4;
 
@@ -182,10 +160,6 @@ module dmsn_ingress_checker
   no_accept_over_allowance :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept |-> within_allowance && (gap_q == '0));
-
-  debt_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    debt_q <= DEBT_LIMIT);
 
   packet_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -358,19 +332,6 @@ module dmsn_ingress_checker
     opens_payload_line |-> ingress_history_write_line == line_after_tail);
 
   // ==========================================================================
-  // Flow context forwarding distance
-  // ==========================================================================
-
-  // The rate match keeps a packet's commit at least HEADER_BEATS + 3 stages
-  // ahead of the next first beat, which the forwarding relies on
-  no_commit_at_stage_3 :
-  assert property (@(posedge clk) disable iff (!rst_n) context_open_s2 |-> !context_commit_s3);
-
-  no_commit_at_stage_4 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    context_open_s2 && (HEADER_BEATS > 1) |-> !context_commit_s4);
-
-  // ==========================================================================
   // Expected sequence moves forward with reassembly on
   // ==========================================================================
 
@@ -419,34 +380,8 @@ module dmsn_ingress_checker
     context_write_enable && !context_sweeping |-> valid_s4 && !divert_s4);
 
   // ==========================================================================
-  // Arrival order within a flow
+  // Release requests hold the port input
   // ==========================================================================
-
-  logic found;
-
-  assign found = lookup_s3 && reassembly_ingress_found;
-
-  releasing_flow_joins :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_s3 && found && reassembly_ingress_hole.releasing && !zero_s3
-    |-> divert_s3 && ingress_reassembly_hold_valid
-        && (ingress_reassembly_hold.op == HOLE_JOIN));
-
-  zero_bytes_never_diverted :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s3 && zero_s3 |-> !divert_s3);
-
-  released_never_diverted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_s3 && released_s3 |-> !divert_s3 && !ingress_reassembly_hold_valid
-                                && !ingress_reassembly_write_valid);
-
-  hold_only_at_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_reassembly_hold_valid |-> valid_s3 && first_s3 && lookup_s3);
-
-  writes_only_diverted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_reassembly_write_valid == (valid_s3 && divert_s3));
 
   // From the cycle after a release request until its beats start or the
   // pending input drops, no port first beat is accepted. The decision wait
@@ -582,10 +517,6 @@ module dmsn_ingress_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     s_axis_tvalid && !in_packet_q && !within_allowance);
 
-  rate_match_within_allowance :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    accept && in_last && (debt_q == ALLOWANCE));
-
   rate_match_lowered :
   cover property (@(posedge clk) disable iff (!rst_n) collector_ingress_lower);
 
@@ -596,56 +527,7 @@ module dmsn_ingress_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     collector_ingress_lower && release_ingress_settle_valid);
 
-  // Decision rows
-  logic holding;
-  logic contiguous;
-  logic scanned_commit;
-
-  assign holding = found && !reassembly_ingress_hole.releasing;
-  assign contiguous = (seq_s3 == reassembly_ingress_hole.tcp_end);
-  assign scanned_commit = context_commit_s3 && !divert_s3;
-
-  cover_ingress_hold_new :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_HOLD)
-    && !ingress_reassembly_hold.found);
-
-  cover_ingress_hold_append :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_HOLD)
-    && ingress_reassembly_hold.found);
-
-  cover_ingress_join :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_JOIN));
-
-  cover_ingress_refuse_join :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_REFUSE_JOIN));
-
-  cover_ingress_off_join :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_REFUSE_JOIN)
-    && !regs_ingress_reassembly_enable);
-
-  cover_ingress_refused_no_entry :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    lookup_s3 && !found && ahead_s3 && !reassembly_ingress_room_new);
-
-  cover_ingress_refused_no_room :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    holding && ahead_s3 && contiguous && !reassembly_ingress_room_append);
-
-  cover_ingress_behind_unchanged :
-  cover property (@(posedge clk) disable iff (!rst_n) scanned_commit && context_behind_unchanged);
-
-  cover_ingress_behind_restart :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    scanned_commit && context_behind_packet && !context_behind_unchanged);
-
-  cover_ingress_zero_bytes :
-  cover property (@(posedge clk) disable iff (!rst_n) scanned_commit && context_zero_unchanged);
-
+  // Release requests
   cover_ingress_fill_request :
   cover property (@(posedge clk) disable iff (!rst_n)
     ingress_reassembly_release_valid && ingress_reassembly_release.fill);
@@ -682,8 +564,7 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .free_lines_q(free_lines_q),
     .credits_q(credits_q),
     .free_tags_q(free_tags_q),
-    .debt_q(u_rate_match.debt_q),
-    .within_allowance(u_rate_match.within_allowance),
+    .within_allowance(within_allowance),
     .gap_q(gap_q),
     .in_last(in_last),
     .collector_ingress_lower(collector_ingress_lower),
@@ -702,9 +583,6 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .ingress_history_start_valid(ingress_history_start_valid),
     .ingress_history_start_tag(ingress_history_start_tag),
     .ingress_history_end_valid(ingress_history_end_valid),
-    .context_open_s2(u_flow_context.open_s2),
-    .context_commit_s3(u_flow_context.commit_valid_s3),
-    .context_commit_s4(u_flow_context.commit_valid_s4),
     .release_ingress_lines_free_valid(release_ingress_lines_free_valid),
     .release_ingress_lines_free_count(release_ingress_lines_free_count),
     .release_ingress_tag_free(release_ingress_tag_free),
@@ -720,26 +598,14 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .first_s2(beat_s2.first),
     .first_s3(beat_s3.first),
     .released_s1(beat_s1.released),
-    .released_s3(beat_s3.released),
     .lines_used_s1(beat_s1.lines_used),
     .lines_used_s2(beat_s2.lines_used),
     .lines_used_s3(beat_s3.lines_used),
     .divert_s3(divert_s3),
     .divert_s4(divert_s4),
-    .seq_s3(beat_s3.user.seq),
     .user_s4(beat_s4.user),
     .lookup_s2(lookup_s2),
     .reassembly_ingress_holding_s2(reassembly_ingress_holding_s2),
-    .lookup_s3(lookup_s3),
-    .zero_s3(zero_s3),
-    .ahead_s3(ahead_s3),
-    .reassembly_ingress_found(reassembly_ingress_found),
-    .reassembly_ingress_hole(reassembly_ingress_hole),
-    .reassembly_ingress_room_new(reassembly_ingress_room_new),
-    .reassembly_ingress_room_append(reassembly_ingress_room_append),
-    .ingress_reassembly_hold_valid(ingress_reassembly_hold_valid),
-    .ingress_reassembly_hold(ingress_reassembly_hold),
-    .ingress_reassembly_write_valid(ingress_reassembly_write_valid),
     .release_pending(release_pending),
     .decision_wait_q(decision_wait_q),
     .reassembly_ingress_release_valid(reassembly_ingress_release_valid),
@@ -749,185 +615,5 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .context_sweeping(u_flow_context.sweeping),
     .context_write_enable(u_flow_context.control_write_enable),
     .context_write_address(u_flow_context.control_write_address),
-    .context_write_data(u_flow_context.control_write_data),
-    .context_behind_packet(u_flow_context.behind_packet),
-    .context_behind_unchanged(u_flow_context.behind_unchanged),
-    .context_zero_unchanged(u_flow_context.zero_unchanged)
-);
-
-// ============================================================================
-// Policing of packets
-// ============================================================================
-
-// Policing keeps a module of its own beside the other assertions, so that
-// either can gain ports without touching the other
-// verilator lint_off DECLFILENAME
-module dmsn_ingress_police_checker
-  import dmsn_pkg::*;
-(
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                accept_first,
-    input group_mask_t                         in_group_mask,
-    input group_mask_t                         regs_ingress_police_enable,
-    input police_rate_t  [         GROUPS-1:0] regs_ingress_police_rate,
-    input police_burst_t [         GROUPS-1:0] regs_ingress_police_burst,
-    input logic                                valid_s1,
-    input logic                                first_s1,
-    input police_mode_e                        mode_s1,
-    input group_t                              group_s1,
-    input police_burst_t                       burst_s1,
-    input police_rate_t                        rate_s1,
-    input logic                                valid_s3,
-    input police_rate_t                        rate_s3,
-    input logic          [BEAT_COUNT_BITS-1:0] count_s3,
-    input police_level_t                       refill_s3,
-    input logic                                ingress_window_valid,
-    input logic                                ingress_window_first,
-    input logic          [BEAT_COUNT_BITS-1:0] ingress_window_count,
-    input beat_police_t                        ingress_window_police
-);
-
-  // Expected policing of a first beat accepted in this cycle
-  police_mode_e  expected_mode;
-  group_t        expected_group;
-  police_burst_t expected_burst;
-  police_rate_t  expected_rate;
-
-  always_comb begin
-    group_mask_t charged;
-    charged        = in_group_mask & regs_ingress_police_enable;
-    expected_mode  = POLICE_OPEN;
-    expected_group = '0;
-    expected_burst = '0;
-    expected_rate  = '0;
-    if (in_group_mask == '0) begin
-      expected_mode = POLICE_DROPPED;
-    end else if (charged != '0) begin
-      expected_mode = POLICE_CHARGED;
-      for (int group = GROUPS - 1; group >= 0; group--) begin
-        if (charged[group]) begin
-          expected_group = group_t'(group);
-        end
-      end
-      expected_burst = regs_ingress_police_burst[expected_group];
-      expected_rate  = regs_ingress_police_rate[expected_group];
-    end
-  end
-
-  // The configuration of the acceptance cycle decides, not that of stage 1
-  police_sampled_at_acceptance :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept_first |=> valid_s1 && first_s1 && mode_s1 == $past(expected_mode)
-                     && group_s1 == $past(expected_group) && burst_s1 == $past(expected_burst)
-                     && rate_s1 == $past(expected_rate));
-
-  refill_is_rate_times_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_s3 |-> refill_s3 == police_level_t'(rate_s3) * police_level_t'(count_s3));
-
-  // Only a charged packet carries a group, a burst, a refill or fresh
-  uncharged_fields_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_window_valid && ingress_window_police.mode != POLICE_CHARGED
-    |-> ingress_window_police.group == '0 && ingress_window_police.burst == '0
-        && ingress_window_police.refill == '0 && !ingress_window_police.fresh);
-
-  refill_zero_without_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_window_valid && ingress_window_count == '0 |-> ingress_window_police.refill == '0);
-
-  mode_defined :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_window_valid |-> ingress_window_police.mode != police_mode_e'(2'd3));
-
-  // Every beat of a packet repeats the first beat's fields, the refill aside
-  beat_police_t packet_police_q;
-
-  always_ff @(posedge clk) begin
-    if (ingress_window_valid && ingress_window_first) begin
-      packet_police_q <= ingress_window_police;
-    end
-  end
-
-  police_constant_in_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_window_valid && !ingress_window_first
-    |-> ingress_window_police.mode == packet_police_q.mode
-        && ingress_window_police.group == packet_police_q.group
-        && ingress_window_police.fresh == packet_police_q.fresh
-        && ingress_window_police.burst == packet_police_q.burst);
-
-  // Fresh groups modelled at the output: an enable rise of the acceptance
-  // cycle, four cycles back, makes a group fresh until a scanned packet is
-  // charged to it
-  localparam int OUTPUT_DELAY = 4;
-
-  group_mask_t [OUTPUT_DELAY:0] enable_history_q;
-  group_mask_t                  fresh_model_q;
-  group_mask_t                  fresh_model;
-  group_mask_t                  taken;
-  logic                         charged_first;
-
-  assign fresh_model = fresh_model_q
-                     | (enable_history_q[OUTPUT_DELAY-1] & ~enable_history_q[OUTPUT_DELAY]);
-  assign charged_first = ingress_window_valid && ingress_window_first
-                      && ingress_window_police.mode == POLICE_CHARGED;
-  assign taken = charged_first ? (group_mask_t'(1) << ingress_window_police.group) : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_history_q <= '0;
-      fresh_model_q    <= '0;
-    end else begin
-      enable_history_q[0]              <= regs_ingress_police_enable;
-      enable_history_q[OUTPUT_DELAY:1] <= enable_history_q[OUTPUT_DELAY-1:0];
-      fresh_model_q                    <= fresh_model & ~taken;
-    end
-  end
-
-  fresh_follows_enable_rise :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    charged_first |-> ingress_window_police.fresh == fresh_model[ingress_window_police.group]);
-
-  cover_fresh_packet :
-  cover property (@(posedge clk) disable iff (!rst_n) charged_first && ingress_window_police.fresh);
-
-  cover_charged_after_fresh :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    charged_first && !ingress_window_police.fresh);
-
-  cover_dropped_packet :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ingress_window_valid && ingress_window_police.mode == POLICE_DROPPED);
-
-  cover_open_packet :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ingress_window_valid && ingress_window_police.mode == POLICE_OPEN);
-
-endmodule
-// verilator lint_on DECLFILENAME
-
-bind dmsn_ingress dmsn_ingress_police_checker u_ingress_police_checker (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .accept_first              (accept_first),
-    .in_group_mask             (in_user.group_mask),
-    .regs_ingress_police_enable(regs_ingress_police_enable),
-    .regs_ingress_police_rate  (regs_ingress_police_rate),
-    .regs_ingress_police_burst (regs_ingress_police_burst),
-    .valid_s1                  (valid_s1),
-    .first_s1                  (beat_s1.first),
-    .mode_s1                   (beat_s1.police.mode),
-    .group_s1                  (beat_s1.police.group),
-    .burst_s1                  (beat_s1.police.burst),
-    .rate_s1                   (beat_s1.police.rate),
-    .valid_s3                  (valid_s3),
-    .rate_s3                   (beat_s3.police.rate),
-    .count_s3                  (beat_s3.count),
-    .refill_s3                 (refill_s3),
-    .ingress_window_valid      (ingress_window_valid),
-    .ingress_window_first      (ingress_window_beat.meta.first),
-    .ingress_window_count      (ingress_window_beat.meta.count),
-    .ingress_window_police     (ingress_window_beat.meta.police)
+    .context_write_data(u_flow_context.control_write_data)
 );

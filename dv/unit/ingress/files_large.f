@@ -14,3 +14,7 @@
 ../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_rate_match_checker.sv
 ../../../rtl/checkers/dmsn_ingress_checker.sv
+../../../rtl/checkers/dmsn_ingress_police_checker.sv
+../../../rtl/checkers/dmsn_ingress_hold_checker.sv
+../../../rtl/checkers/dmsn_ingress_context_checker.sv
+../../../rtl/checkers/dmsn_ingress_rate_checker.sv
