@@ -163,9 +163,9 @@ module dmsn_cache_fills_harness
   logic [FILL_SLOTS-1:0] slot_started;
 
   assign slot_valid    = u_cache.fills_valid;
-  assign slot_issued   = FILL_SLOTS'(u_cache.channel_issued);
-  assign slot_returned = FILL_SLOTS'(u_cache.channel_returned);
-  assign slot_started  = FILL_SLOTS'(u_cache.channel_started);
+  assign slot_issued   = FILL_SLOTS'(u_cache.u_misses.channel_issued);
+  assign slot_returned = FILL_SLOTS'(u_cache.u_misses.channel_returned);
+  assign slot_started  = FILL_SLOTS'(u_cache.u_misses.channel_started);
 
   // Requests, request register, IDs in flight and beat counts per channel
   logic [CHANNELS-1:0] requests_ok;
@@ -191,13 +191,13 @@ module dmsn_cache_fills_harness
     assign issued         = slot_issued[BASE+:FILLS];
     assign returned       = slot_returned[BASE+:FILLS];
     assign started        = slot_started[BASE+:FILLS];
-    assign free           = u_cache.g_channel[channel].u_fills.fill_free_q;
-    assign count          = u_cache.g_channel[channel].u_fills.u_requests.count_q;
-    assign read_pointer   = u_cache.g_channel[channel].u_fills.u_requests.read_pointer_q;
-    assign write_pointer  = u_cache.g_channel[channel].u_fills.u_requests.write_pointer_q;
-    assign stored         = u_cache.g_channel[channel].u_fills.u_requests.storage_q;
-    assign register_valid = u_cache.g_channel[channel].u_fills.request_valid_q;
-    assign register_fill  = u_cache.g_channel[channel].u_fills.request_fill_q;
+    assign free           = u_cache.u_misses.g_channel[channel].u_fills.fill_free_q;
+    assign count          = u_cache.u_misses.g_channel[channel].u_fills.u_requests.count_q;
+    assign read_pointer   = u_cache.u_misses.g_channel[channel].u_fills.u_requests.read_pointer_q;
+    assign write_pointer  = u_cache.u_misses.g_channel[channel].u_fills.u_requests.write_pointer_q;
+    assign stored         = u_cache.u_misses.g_channel[channel].u_fills.u_requests.storage_q;
+    assign register_valid = u_cache.u_misses.g_channel[channel].u_fills.request_valid_q;
+    assign register_fill  = u_cache.u_misses.g_channel[channel].u_fills.request_fill_q;
 
     always_comb begin
       queued  = '0;
@@ -242,12 +242,12 @@ module dmsn_cache_fills_harness
   logic                         replay_s1;
   slot_t                        replay_fill;
 
-  assign completion_count  = u_cache.u_completions.count_q;
-  assign completion_read   = u_cache.u_completions.read_pointer_q;
-  assign completion_write  = u_cache.u_completions.write_pointer_q;
-  assign completion_stored = u_cache.u_completions.storage_q;
-  assign walking           = u_cache.u_waits.walking_q;
-  assign walk_fill         = u_cache.u_waits.walk_fill_q;
+  assign completion_count  = u_cache.u_misses.u_completions.count_q;
+  assign completion_read   = u_cache.u_misses.u_completions.read_pointer_q;
+  assign completion_write  = u_cache.u_misses.u_completions.write_pointer_q;
+  assign completion_stored = u_cache.u_misses.u_completions.storage_q;
+  assign walking           = u_cache.u_misses.u_waits.walking_q;
+  assign walk_fill         = u_cache.u_misses.u_waits.walk_fill_q;
   assign replay_s1         = 2'(u_cache.s1_op_q) == OP_REPLAY;
   assign replay_fill       = u_cache.s1_fill_q;
 

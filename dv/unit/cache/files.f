@@ -3,12 +3,16 @@
 ../../../rtl/common/dmsn_ram_1r1w.sv
 ../../../rtl/common/dmsn_ram_2r1w.sv
 ../../../rtl/common/dmsn_fifo_dual.sv
+../../../rtl/back/dmsn_cache_pkg.sv
 ../../../rtl/back/dmsn_cache_repair.sv
 ../../../rtl/back/dmsn_cache_report.sv
 ../../../rtl/back/dmsn_cache_scrub.sv
 ../../../rtl/back/dmsn_cache_fills.sv
 ../../../rtl/back/dmsn_cache_waits.sv
 ../../../rtl/back/dmsn_cache_health.sv
+../../../rtl/back/dmsn_cache_arbiter.sv
+../../../rtl/back/dmsn_cache_misses.sv
+../../../rtl/back/dmsn_cache_answer.sv
 ../../../rtl/back/dmsn_cache.sv
 ../../../rtl/control/dmsn_axi_read.sv
 ../../../rtl/checkers/dmsn_handshake_checker.sv
