@@ -15,6 +15,8 @@ dmsn_collector_checker.sv
 dmsn_history_checker.sv
 dmsn_tracker_checker.sv
 dmsn_cache_checker.sv
+dmsn_cache_fill_checker.sv
+dmsn_cache_parity_checker.sv
 dmsn_compare_checker.sv
 dmsn_release_checker.sv
 dmsn_command_checker.sv
