@@ -16,7 +16,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D DMSN_BUILD_SMALL --top dmsn_ingress dmsn_pkg.sv dmsn_ram_1r1w.sv dmsn_flow_context.sv dmsn_rate_match.sv dmsn_ingress_police.sv dmsn_ingress.sv
+read_slang -D DMSN_BUILD_SMALL --top dmsn_ingress dmsn_pkg.sv dmsn_ram_1r1w.sv dmsn_flow_context.sv dmsn_rate_match.sv dmsn_ingress_police.sv dmsn_ingress_pkg.sv dmsn_ingress_capture.sv dmsn_ingress_hold.sv dmsn_ingress_output.sv dmsn_ingress.sv
 hierarchy -top dmsn_ingress
 proc
 expose dmsn_ingress/gap_q dmsn_ingress/accept dmsn_ingress/in_last
@@ -32,5 +32,9 @@ rtl/common/dmsn_ram_1r1w.sv
 rtl/front/dmsn_flow_context.sv
 rtl/front/dmsn_rate_match.sv
 rtl/front/dmsn_ingress_police.sv
+rtl/front/dmsn_ingress_pkg.sv
+rtl/front/dmsn_ingress_capture.sv
+rtl/front/dmsn_ingress_hold.sv
+rtl/front/dmsn_ingress_output.sv
 build/mutants-eqy/m57/dmsn_ingress.sv
 formal/mutants/gap_ghost.sv

@@ -1,14 +1,16 @@
 # ============================================================================
-# m83.eqy : mutant 83 against the record cache, layout build
+# m83.eqy : mutant 83 against the record cache's arbitration, layout build
 # ============================================================================
 
+# The line moved with the s0 arbitration into its own module, which takes no
+# parameters, so the proof of that module covers its one instance.
 [gold]
-read_slang -D DMSN_BUILD_LAYOUT --top dmsn_cache rtl/dmsn_pkg.sv rtl/common/dmsn_ram_1r1w.sv rtl/common/dmsn_ram_2r1w.sv rtl/common/dmsn_fifo.sv rtl/common/dmsn_fifo_dual.sv rtl/back/dmsn_cache_repair.sv rtl/back/dmsn_cache_report.sv rtl/back/dmsn_cache_scrub.sv rtl/back/dmsn_cache_fills.sv rtl/back/dmsn_cache_waits.sv rtl/back/dmsn_cache_health.sv rtl/back/dmsn_cache.sv
-prep -top dmsn_cache
+read_slang -D DMSN_BUILD_LAYOUT --top dmsn_cache_arbiter rtl/dmsn_pkg.sv rtl/back/dmsn_cache_pkg.sv rtl/back/dmsn_cache_arbiter.sv
+prep -top dmsn_cache_arbiter
 
 [gate]
-read_slang -D DMSN_BUILD_LAYOUT --top dmsn_cache rtl/dmsn_pkg.sv rtl/common/dmsn_ram_1r1w.sv rtl/common/dmsn_ram_2r1w.sv rtl/common/dmsn_fifo.sv rtl/common/dmsn_fifo_dual.sv rtl/back/dmsn_cache_repair.sv rtl/back/dmsn_cache_report.sv rtl/back/dmsn_cache_scrub.sv rtl/back/dmsn_cache_fills.sv rtl/back/dmsn_cache_waits.sv rtl/back/dmsn_cache_health.sv build/mutants-eqy/m83/dmsn_cache.sv
-prep -top dmsn_cache
+read_slang -D DMSN_BUILD_LAYOUT --top dmsn_cache_arbiter rtl/dmsn_pkg.sv rtl/back/dmsn_cache_pkg.sv build/mutants-eqy/m83/dmsn_cache_arbiter.sv
+prep -top dmsn_cache_arbiter
 
 [strategy sat]
 use sat
