@@ -10,7 +10,10 @@ dmsn_ingress_rate_checker.sv
 dmsn_reassembly_checker.sv
 dmsn_window_checker.sv
 dmsn_hash_checker.sv
-dmsn_bloom_checker.sv
+dmsn_bloom_write_checker.sv
+dmsn_bloom_probe_checker.sv
+dmsn_bloom_scrub_checker.sv
+dmsn_bloom_parity_checker.sv
 dmsn_collector_checker.sv
 dmsn_history_checker.sv
 dmsn_tracker_checker.sv

@@ -9,4 +9,7 @@
 ../../../rtl/front/dmsn_bloom.sv
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv
-../../../rtl/checkers/dmsn_bloom_checker.sv
+../../../rtl/checkers/dmsn_bloom_write_checker.sv
+../../../rtl/checkers/dmsn_bloom_probe_checker.sv
+../../../rtl/checkers/dmsn_bloom_scrub_checker.sv
+../../../rtl/checkers/dmsn_bloom_parity_checker.sv
