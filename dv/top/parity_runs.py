@@ -12,8 +12,10 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 import figures
 from dmsn_backdoor import CACHE_DATA_BITS, CACHE_PARITY_BITS, Backdoor
 from dmsn_env import (COUNTERS, CTRL, CTRL_SCRUB, CUR_GEN_LO, INT_ENABLE, INT_STATUS, PARITY_LOG,
-                      RING_ID, SNAPSHOT, build_of, counter_address, filter_location, finish,
-                      start)
+                      RING_ID, SNAPSHOT, build_of, cache_location, counter_address,
+                      filter_location, finish, start)
+from dmsn_parity import (CAUSE_CORRECTED, CAUSE_HARD, PARITY_COUNTERS, clear_log, differences,
+                         log_text, parity_counts, parse_log, read_log, text_of)
 from dmsn_tables import FILTER_WORD_BITS, add_descriptor, parity
 from dmsn_tb import simulator_errors
 from random_runs import random_packets, random_signatures
@@ -21,17 +23,6 @@ from test_updates import Updates
 
 DRAIN_GEN_LO = 0x038
 CAUSE_DRAIN_REACHED = 0x4
-CAUSE_CORRECTED = 0x20
-CAUSE_HARD = 0x40
-
-LOG_VALID = 1 << 31
-LOG_OVERFLOW = 1 << 30
-KINDS = ("ON_USE", "BY_SCRUB", "HARD", "ON_SET")
-ARRAYS = ("FILTER", "SHADOW", "CACHE_TAG", "CACHE_DATA")
-
-PARITY_COUNTERS = ("PROBE_PARITY", "FILTER_REPAIRS", "FILTER_HARD", "CACHE_TAG_PARITY",
-                   "CACHE_DATA_PARITY", "FILTER_SCRUBS", "CACHE_SCRUBS")
-
 CACHE_WORD_BITS = 64
 TAG_BITS_FLIPPED = 4
 ADD_COST_LIMIT = 32
@@ -55,50 +46,8 @@ async def scrub_enabled(env):
     return bool(await env.read(CTRL) & CTRL_SCRUB)
 
 
-async def parity_counts(env, names=PARITY_COUNTERS):
-    return await env.counters(names)
-
-
 async def counter_low(env, name):
     return await env.read(counter_address(COUNTERS.index(name)))
-
-
-def parse_log(value):
-    return {"valid": bool(value & LOG_VALID), "overflow": bool(value & LOG_OVERFLOW),
-            "kind": KINDS[(value >> 16) & 3], "array": ARRAYS[(value >> 18) & 3],
-            "location": value & 0xFFFF, "value": value}
-
-
-async def read_log(env):
-    return parse_log(await env.read(PARITY_LOG))
-
-
-async def clear_log(env):
-    await env.write(PARITY_LOG, LOG_VALID)
-    await env.write(INT_STATUS, CAUSE_CORRECTED | CAUSE_HARD)
-
-
-def cache_location(set_index, way, word=0):
-    return (set_index << 6) | (way << 4) | word
-
-
-def log_text(log):
-    return (f"valid={int(log['valid'])} overflow={int(log['overflow'])} {log['array']} "
-            f"{log['kind']} location=0x{log['location']:04x}")
-
-
-def expect_log(log, array, kind, location, what):
-    """Differences between a PARITY_LOG reading and the event expected."""
-    want = (True, array, kind, location)
-    seen = (log["valid"], log["array"], log["kind"], log["location"])
-    if seen != want:
-        return [f"{what}: PARITY_LOG {log_text(log)}, expected {array} {kind} "
-                f"location=0x{location:04x}"]
-    return []
-
-
-def differences(before, after):
-    return {name: after[name] - before[name] for name in after}
 
 
 def check_assertions(first):
@@ -128,10 +77,6 @@ def spread_signatures(build, rng, count, first_sig=0):
         signature.sig_id = first_sig + index
         signature.record = build.record_in_set(1 + index * stride, index % build.channels)
     return signatures
-
-
-def text_of(signature):
-    return b"." + signature.data + b"."
 
 
 async def warm(env, signatures):
@@ -193,10 +138,6 @@ async def wait_drop(env, drops, line, limit, what):
             raise AssertionError(f"{what}: line {line} still valid after {limit} cycles")
         await ClockCycles(env.dut.clk, 1)
     return drops[line][-1]
-
-
-def fills_after(log, cycle):
-    return [issued for issued, _ in log if issued >= cycle]
 
 
 # ============================================================================

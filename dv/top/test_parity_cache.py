@@ -13,11 +13,12 @@ from dmsn_model import check_report
 from dmsn_tables import FLAG_COMMIT, OP_DELETE, Signature, add_descriptor, descriptor
 from dmsn_tb import simulator_errors
 from figures import LATENCY_HIT
-from parity_runs import (CACHE_WORD_BITS, CAUSE_CORRECTED, CAUSE_HARD, PARITY_COUNTERS,
-                         RING_ID, cache_line_sound, cache_location, check_assertions,
-                         clear_log, data_bit_word, differences, expect_log, fills_after,
-                         locate, log_text, parity_counts, read_log, set_scrub,
-                         spread_signatures, text_of, wait_drop, warm, watch_valid)
+from dmsn_parity import (CAUSE_CORRECTED, CAUSE_HARD, PARITY_COUNTERS, clear_log, differences,
+                         expect_log, fills_after, log_text, lookup, parity_counts, read_log,
+                         tag_flip_lookups, text_of)
+from parity_runs import (CACHE_WORD_BITS, RING_ID, cache_line_sound, cache_location,
+                         check_assertions, data_bit_word, locate, set_scrub, spread_signatures,
+                         wait_drop, warm, watch_valid)
 
 ALPHABET = b"ghijklmnopqrstuvwxyz"
 DRAM_LATENCY = 200
@@ -31,17 +32,6 @@ async def cache_start(dut, count, seed, **options):
     env = await start(dut, signatures, input_pause=0.0, output_pause=0.2, **options)
     env.assertions = assertions
     return env, Backdoor(env), signatures, rng
-
-
-async def lookup(env, signature):
-    """One packet with the signature, with the fills of its record watched."""
-    log = []
-    watcher = cocotb.start_soon(env.watch_record(signature.record, log))
-    sent = env.cycle
-    env.send(env.traffic.beats(text_of(signature)))
-    await finish(env, counters=False)
-    watcher.cancel()
-    return fills_after(log, sent), env.done[-1]
 
 
 def raise_problems(env, problems):
@@ -196,32 +186,13 @@ async def tag_flip(dut):
         tag = bd.cache_tag(*line, "tag")
         aimed = field == "tag" and tag == cache_tag_of(build, target.record) and (
             line[0] == build.cache_set(target.record))
-        await clear_log(env)
-        before = await parity_counts(env)
-        bd.flip_cache_tag(*line, field, flipped if field == "tag" else 0)
         what = f"{field} bit of line {line}"
-
-        # A false hit would compare the impostor's candidate with the target's record
-        if field == "tag":
-            fills, slot = await lookup(env, impostor)
-            if slot.report["count"] != 1 or not fills:
-                problems.append(f"{what}: impostor record {impostor.record} reported "
-                                f"{slot.report['count']} matches with {len(fills)} fills")
-        fills, slot = await lookup(env, target)
-        steps = differences(before, await parity_counts(env))
-        log = await read_log(env)
-        status = await env.read(INT_STATUS)
+        found, _, fills, steps, log = await tag_flip_lookups(
+            env, bd, line, field, flipped if field == "tag" else 0, target,
+            impostor if field == "tag" else None, what)
+        problems += found
         dut._log.info(f"{what}: tag 0x{tag:x} aimed at the impostor {aimed}, target fills "
                       f"{len(fills)}, steps {steps}, log {log_text(log)}")
-        if slot.report["count"] != 1 or not fills:
-            problems.append(f"{what}: target reported {slot.report['count']} matches with "
-                            f"{len(fills)} fills, a refetch expected")
-        if steps["CACHE_TAG_PARITY"] != 1 or steps["CACHE_DATA_PARITY"]:
-            problems.append(f"{what}: CACHE_TAG_PARITY {steps['CACHE_TAG_PARITY']}, "
-                            f"CACHE_DATA_PARITY {steps['CACHE_DATA_PARITY']}, expected 1 and 0")
-        problems += expect_log(log, "CACHE_TAG", "ON_USE", cache_location(*line), what)
-        if status & (CAUSE_CORRECTED | CAUSE_HARD) != CAUSE_CORRECTED:
-            problems.append(f"{what}: INT_STATUS 0x{status:x}")
         if field == "tag" and not aimed:
             dut._log.warning("the cache set and tag are not the record index fields, so the "
                              "impostor does not share the flipped line's set")

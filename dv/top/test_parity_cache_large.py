@@ -7,11 +7,11 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from dmsn_backdoor import cache_tag_bits, cache_tag_of, record_of_tag
 from dmsn_env import INT_STATUS, build_of, finish
+from dmsn_parity import (CAUSE_CORRECTED, CAUSE_HARD, KINDS, clear_log, differences, log_text,
+                         parity_counts, tag_flip_lookups, text_of)
 from dmsn_tables import Signature
-from parity_runs import (CAUSE_CORRECTED, CAUSE_HARD, KINDS, Feeder, cache_line_sound,
-                         cache_location, clear_log, differences, expect_log, log_text,
-                         parity_counts, read_log, set_scrub, text_of, warm)
-from test_parity_cache import ALPHABET, cache_start, lookup, raise_problems
+from parity_runs import Feeder, cache_line_sound, set_scrub, warm
+from test_parity_cache import ALPHABET, cache_start, raise_problems
 
 ARRAY_CACHE_TAG = 2
 TRAFFIC_FLIPS = 24
@@ -71,35 +71,17 @@ async def tag_flip_both_channels(dut):
                 problems.append(f"{what}: record {target.record} not cached under its tag")
                 continue
             problems += layout_problems(env, bd, target.record, line)
-            await clear_log(env)
-            before = await parity_counts(env)
-            bd.flip_cache_tag(*line, field, bit)
 
             # The impostor must miss and be read from its own channel
-            if field == "tag":
-                impostor = impostors[target.record, bit]
-                fills, slot = await lookup(env, impostor)
+            impostor = impostors[target.record, bit] if field == "tag" else None
+            found, impostor_fills, fills, steps, log = await tag_flip_lookups(
+                env, bd, line, field, bit, target, impostor, what)
+            problems += found
+            if impostor is not None:
                 dut._log.info(f"{what}: impostor {impostor.record} on channel "
-                              f"{build.channel_of(impostor.record)}, {len(fills)} fills")
-                if slot.report["count"] != 1 or not fills:
-                    problems.append(f"{what}: impostor record {impostor.record} reported "
-                                    f"{slot.report['count']} matches with {len(fills)} fills")
-            fills, slot = await lookup(env, target)
-            steps = differences(before, await parity_counts(env))
-            log = await read_log(env)
-            status = await env.read(INT_STATUS)
+                              f"{build.channel_of(impostor.record)}, {len(impostor_fills)} fills")
             dut._log.info(f"{what} of line {line}: target fills {len(fills)}, steps {steps}, "
                           f"log {log_text(log)}")
-            if slot.report["count"] != 1 or not fills:
-                problems.append(f"{what}: target reported {slot.report['count']} matches with "
-                                f"{len(fills)} fills, a refetch expected")
-            if steps["CACHE_TAG_PARITY"] != 1 or steps["CACHE_DATA_PARITY"]:
-                problems.append(f"{what}: CACHE_TAG_PARITY {steps['CACHE_TAG_PARITY']}, "
-                                f"CACHE_DATA_PARITY {steps['CACHE_DATA_PARITY']}, expected "
-                                f"1 and 0")
-            problems += expect_log(log, "CACHE_TAG", "ON_USE", cache_location(*line), what)
-            if status & (CAUSE_CORRECTED | CAUSE_HARD) != CAUSE_CORRECTED:
-                problems.append(f"{what}: INT_STATUS 0x{status:x}")
             problems += cache_line_sound(env, bd, *line)
     await finish(env)
     raise_problems(env, problems)
