@@ -142,6 +142,17 @@ def cache_location(set_index, way, word=0):
     return (set_index << 6) | (way << 4) | word
 
 
+def offer_write(dut, address, value):
+    """Drive a register write's address and data by hand, with the response taken."""
+    dut.s_axil_awaddr.value = address
+    dut.s_axil_awprot.value = 0
+    dut.s_axil_wdata.value = value
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+
+
 def police_group_value(rate, burst):
     return (rate & 0xFFFF) | ((burst & 0xFF) << 16)
 

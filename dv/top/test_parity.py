@@ -15,7 +15,7 @@ from dmsn_env import (ARRAY_FILTER, ARRAY_SHADOW, CAUSE_DESCRIPTOR_FAILED,
                       INT_ENABLE, INT_STATUS, KIND_BY_SCRUB, KIND_HARD, KIND_ON_SET, KIND_ON_USE,
                       LOG_OVERFLOW, LOG_VALID, PARITY_LOG, RING_CONSUMER, STATUS, Env,
                       describe_parity_log, filter_location, finish, parity_log_value,
-                      parse_parity_log, start, watchdog)
+                      offer_write, parse_parity_log, start, watchdog)
 from dmsn_model import ERR_PARITY, ERROR_NAMES, descriptor_error
 from dmsn_tables import (FAMILY_B, FILTER_PARITY_BIT, FILTER_WORD_BITS, OP_NOP, Signature,
                          add_descriptor, descriptor, random_key, rebuild_images)
@@ -1424,13 +1424,7 @@ async def log_overflow(dut):
 async def write_by_hand(env, address, value):
     """Drive one register write. Returns the clock edges until both channels were taken."""
     dut = env.dut
-    dut.s_axil_awaddr.value = address
-    dut.s_axil_awprot.value = 0
-    dut.s_axil_wdata.value = value
-    dut.s_axil_wstrb.value = 0xF
-    dut.s_axil_awvalid.value = 1
-    dut.s_axil_wvalid.value = 1
-    dut.s_axil_bready.value = 1
+    offer_write(dut, address, value)
     address_open = data_open = True
     edges = 0
     while address_open or data_open:

@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, CTRL_SCRUB, INIT_CYCLES, REASSEMBLY_STATUS,
-                      RING_ID, check_counters, finish, start)
+                      RING_ID, check_counters, finish, offer_write, start)
 from dmsn_reassembly import HOLD, JOIN, LINE_BYTES, REFUSE_JOIN, SCAN
 from dmsn_tables import FLAG_COMMIT, OP_NOP, Signature, add_descriptor, descriptor
 from figures import LATENCY_HIT
@@ -201,13 +201,7 @@ async def write_by_hand(env, address, value):
     its own ahead of the handshake.
     """
     dut = env.dut
-    dut.s_axil_awaddr.value = address
-    dut.s_axil_awprot.value = 0
-    dut.s_axil_wdata.value = value
-    dut.s_axil_wstrb.value = 0xF
-    dut.s_axil_awvalid.value = 1
-    dut.s_axil_wvalid.value = 1
-    dut.s_axil_bready.value = 1
+    offer_write(dut, address, value)
     address_open = data_open = True
     accepted = None
     while accepted is None:

@@ -7,7 +7,8 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from dmsn_env import (CHAIN_LIMIT, CTRL, RING_PRODUCER, CUR_GEN_LO, finish, start)
+from dmsn_env import (CHAIN_LIMIT, CTRL, RING_PRODUCER, CUR_GEN_LO, finish, offer_write,
+                      start)
 from dmsn_tables import Signature, add_descriptor
 
 
@@ -42,14 +43,7 @@ async def reset_with_transfers(env, beats=None, register=None):
     if beats is not None:
         env.send(beats)
     if register is not None:
-        address, value = register
-        dut.s_axil_awaddr.value = address
-        dut.s_axil_awprot.value = 0
-        dut.s_axil_wdata.value = value
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_bready.value = 1
+        offer_write(dut, *register)
     env.present()
     dut.rst_n.value = 1
     if register is None:
