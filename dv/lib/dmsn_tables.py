@@ -383,6 +383,25 @@ class Signature:
 
 RECORD_BYTES = 128
 
+# Bytes written over a record field by plant_record_faults: offset and value
+FIELD_FAULTS = ((18, 1), (18, 65), (19, 8), (21, 16))
+
+
+def suffix_chain(rng, alphabet, count=40, first_sig=2000, suffix=b"-shared-suffix16"):
+    """Signatures of one class that share a long suffix, so that they chain."""
+    return [Signature(first_sig + index, bytes(rng.choice(alphabet) for _ in range(4)) + suffix,
+                      class_index=7) for index in range(count)]
+
+
+def plant_record_faults(table, rng, signatures):
+    """Three failing records on each channel, and four records with a field overwritten."""
+    for parity_bit in (0, 1):
+        for signature in rng.sample([s for s in signatures if s.record % 2 == parity_bit], 3):
+            table.add_record_error(signature.record)
+    for signature in rng.sample(signatures, 4):
+        field = rng.choice(FIELD_FAULTS)
+        table.write_record_bytes(signature.record, field[0], bytes([field[1]]))
+
 
 def record_bytes(signature):
     length = len(signature.data)

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from dmsn_env import INT_STATUS, finish, start
-from dmsn_tables import Signature
+from dmsn_tables import Signature, plant_record_faults, suffix_chain
 
 ALPHABET = b"abcdeABCDE01-/ "
 CAUSE_SCAN_ERROR = 0x1
@@ -115,18 +115,10 @@ async def traffic(dut, packets=500):
 async def errors(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 100)
     signatures = random_signatures(rng, 120)
-    suffix = b"-shared-suffix16"
-    chain = [Signature(2000 + index, bytes(rng.choice(ALPHABET) for _ in range(4)) + suffix,
-                       class_index=7) for index in range(40)]
+    chain = suffix_chain(rng, ALPHABET)
     env = await start(dut, signatures + chain, chain_limit=1, input_pause=0.1,
                       output_pause=0.4)
-    # Failing records in both channels
-    for parity in (0, 1):
-        for signature in rng.sample([s for s in signatures if s.record % 2 == parity], 3):
-            env.table.add_record_error(signature.record)
-    for signature in rng.sample(signatures, 4):
-        field = rng.choice(((18, 1), (18, 65), (19, 8), (21, 16)))
-        env.table.write_record_bytes(signature.record, field[0], bytes([field[1]]))
+    plant_record_faults(env.table, rng, signatures)
     pool = signatures + chain
     for phase in range(2):
         for _ in range(150):

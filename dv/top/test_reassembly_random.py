@@ -11,7 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 import random_runs
 from dmsn_env import finish, start
-from dmsn_tables import Signature
+from dmsn_tables import plant_record_faults, suffix_chain
 
 SEQ_MASK = 0xFFFFFFFF
 HOLD_WINDOW = 4096
@@ -451,20 +451,12 @@ def oversize_segments(env, stimulus, spare_flow):
 async def errors(dut, packets=300):
     rng = random.Random(cocotb.RANDOM_SEED + 500)
     signatures = random_runs.random_signatures(rng, 120)
-    suffix = b"-shared-suffix16"
-    chain = [Signature(2000 + index, bytes(rng.choice(random_runs.ALPHABET) for _ in range(4))
-                       + suffix, class_index=7) for index in range(40)]
+    chain = suffix_chain(rng, random_runs.ALPHABET)
     env = await start(dut, signatures + chain, chain_limit=1, input_pause=0.1,
                       output_pause=0.4, reassembly=True, hold_window=HOLD_WINDOW,
                       hold_limit=HOLD_LIMIT, watchdog_cycles=1500000)
     build = env.build
-    # Failing records in both channels
-    for parity in (0, 1):
-        for signature in rng.sample([s for s in signatures if s.record % 2 == parity], 3):
-            env.table.add_record_error(signature.record)
-    for signature in rng.sample(signatures, 4):
-        field = rng.choice(((18, 1), (18, 65), (19, 8), (21, 16)))
-        env.table.write_record_bytes(signature.record, field[0], bytes([field[1]]))
+    plant_record_faults(env.table, rng, signatures)
     stimulus = ReorderedTraffic(rng, signatures + chain, pick_flows(rng, build, 24),
                                 flows_in_range=build.flows)
 
