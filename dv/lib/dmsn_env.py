@@ -152,6 +152,21 @@ def offer_write(dut, address, value):
     dut.s_axil_wvalid.value = 1
     dut.s_axil_bready.value = 1
 
+async def take_write(dut):
+    """Clock edges until the address and data of a write offered by hand were both taken."""
+    address_open = data_open = True
+    edges = 0
+    while address_open or data_open:
+        await RisingEdge(dut.clk)
+        edges += 1
+        if address_open and int(dut.s_axil_awready.value):
+            address_open = False
+            dut.s_axil_awvalid.value = 0
+        if data_open and int(dut.s_axil_wready.value):
+            data_open = False
+            dut.s_axil_wvalid.value = 0
+    return edges
+
 
 def police_group_value(rate, burst):
     return (rate & 0xFFFF) | ((burst & 0xFF) << 16)

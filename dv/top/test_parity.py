@@ -15,7 +15,7 @@ from dmsn_env import (ARRAY_FILTER, ARRAY_SHADOW, CAUSE_DESCRIPTOR_FAILED,
                       INT_ENABLE, INT_STATUS, KIND_BY_SCRUB, KIND_HARD, KIND_ON_SET, KIND_ON_USE,
                       LOG_OVERFLOW, LOG_VALID, PARITY_LOG, RING_CONSUMER, STATUS, Env,
                       describe_parity_log, filter_location, finish, parity_log_value,
-                      offer_write, parse_parity_log, start, watchdog)
+                      offer_write, parse_parity_log, start, take_write, watchdog)
 from dmsn_model import ERR_PARITY, ERROR_NAMES, descriptor_error
 from dmsn_tables import (FAMILY_B, FILTER_PARITY_BIT, FILTER_WORD_BITS, OP_NOP, Signature,
                          add_descriptor, descriptor, random_key, rebuild_images)
@@ -1425,17 +1425,7 @@ async def write_by_hand(env, address, value):
     """Drive one register write. Returns the clock edges until both channels were taken."""
     dut = env.dut
     offer_write(dut, address, value)
-    address_open = data_open = True
-    edges = 0
-    while address_open or data_open:
-        await RisingEdge(dut.clk)
-        edges += 1
-        if address_open and int(dut.s_axil_awready.value):
-            address_open = False
-            dut.s_axil_awvalid.value = 0
-        if data_open and int(dut.s_axil_wready.value):
-            data_open = False
-            dut.s_axil_wvalid.value = 0
+    edges = await take_write(dut)
     for _ in range(100):
         if int(dut.s_axil_bvalid.value):
             await RisingEdge(dut.clk)

@@ -9,7 +9,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from dmsn_env import (CTRL, CTRL_ENGINE, CTRL_SCAN, CTRL_SCRUB, INIT_CYCLES, REASSEMBLY_STATUS,
-                      RING_ID, check_counters, finish, offer_write, start)
+                      RING_ID, check_counters, finish, offer_write, start,
+                      take_write)
 from dmsn_reassembly import HOLD, JOIN, LINE_BYTES, REFUSE_JOIN, SCAN
 from dmsn_tables import FLAG_COMMIT, OP_NOP, Signature, add_descriptor, descriptor
 from figures import LATENCY_HIT
@@ -202,19 +203,8 @@ async def write_by_hand(env, address, value):
     """
     dut = env.dut
     offer_write(dut, address, value)
-    address_open = data_open = True
-    accepted = None
-    while accepted is None:
-        await RisingEdge(dut.clk)
-        if address_open and int(dut.s_axil_awready.value):
-            address_open = False
-            dut.s_axil_awvalid.value = 0
-        if data_open and int(dut.s_axil_wready.value):
-            data_open = False
-            dut.s_axil_wvalid.value = 0
-        if not (address_open or data_open):
-            accepted = env.cycle
-    return accepted
+    await take_write(dut)
+    return env.cycle
 
 
 async def finish_write_by_hand(env):
