@@ -258,6 +258,7 @@ class Env:
         self.ring_size = 8
         self.ring_producer = 0
         self.police_writes = []
+        self.filter_handles = {}
 
         self.queue = collections.deque()
         self.current = None
@@ -284,6 +285,9 @@ class Env:
         self.ctrl_scan = True
         self.ctrl_scrub = True
 
+        self.input_ports = (dut.s_axis_tdata, dut.s_axis_tkeep, dut.s_axis_tlast, dut.s_axis_tuser,
+                            dut.s_axis_tvalid)
+        self.keep_mask = (1 << self.build.beat_bytes) - 1
         self.zero_inputs()
         start_clock(dut.clk, dut.rst_n)
         # A latency is a range of cycles or a fixed count, and channel_latency
@@ -636,6 +640,14 @@ class Env:
         """Both shadows, then every read port of every copy."""
         return self.filter_shadows(physical, segment) + self.filter_copies(physical, segment)
 
+    def filter_memories(self, physical, segment, words):
+        """Word handles of every RAM of one filter segment, in filter_rams order."""
+        key = (physical, segment)
+        if key not in self.filter_handles:
+            self.filter_handles[key] = [[ram.g_flops.memory[index] for index in range(words)]
+                                        for ram in self.filter_rams(physical, segment)]
+        return self.filter_handles[key]
+
     # Writes are applied in small batches, because the simulator takes far
     # longer to apply one batch of a hundred thousand deposits than many small ones.
     # A deposit leaves the block's holds flags and extension-row in-use bits
@@ -646,10 +658,9 @@ class Env:
             self.table.holds[physical] = False
             for segment in range(8):
                 words = self.table.filter_words(physical, segment)
-                for ram in self.filter_rams(physical, segment):
-                    memory = ram.g_flops.memory
-                    for index, word in enumerate(words):
-                        memory[index].value = word
+                for memory in self.filter_memories(physical, segment, len(words)):
+                    for handle, word in zip(memory, words):
+                        handle.value = word
                 await Timer(1, "ps")
         self.table.dirty_filters.clear()
 
@@ -877,10 +888,17 @@ class Env:
     async def _run(self):
         dut = self.dut
         edge = RisingEdge(dut.clk)
+        rst_n = dut.rst_n
+        in_valid = dut.s_axis_tvalid
+        in_ready = dut.s_axis_tready
+        out_valid = dut.m_axis_tvalid
+        out_ready = dut.m_axis_tready
+        out_fields = (dut.m_axis_tdata, dut.m_axis_tkeep, dut.m_axis_tlast, dut.m_axis_tuser)
+        draw = self.random.random
         while True:
             await edge
             self.cycle += 1
-            if not int(dut.rst_n.value):
+            if not int(rst_n.value):
                 continue
 
             # Releases decided before this cycle enter ahead of new input
@@ -890,25 +908,24 @@ class Env:
             # Input handshake
             if self.in_valid:
                 self.valid_cycles += 1
-                if int(dut.s_axis_tready.value):
+                if int(in_ready.value):
                     self.accepted_cycles += 1
                     self.input_accepted()
 
             # Output handshake
-            if self.out_ready and int(dut.m_axis_tvalid.value):
-                self.output_beat(int(dut.m_axis_tdata.value), int(dut.m_axis_tkeep.value),
-                                 int(dut.m_axis_tlast.value), int(dut.m_axis_tuser.value))
+            if self.out_ready and int(out_valid.value):
+                self.output_beat(*(int(field.value) for field in out_fields))
 
             # Next input beat
             if not self.in_valid:
-                if self.saturate or self.random.random() >= self.input_pause:
+                if self.saturate or draw() >= self.input_pause:
                     self.present()
                 if not self.in_valid:
-                    dut.s_axis_tvalid.value = 0
+                    in_valid.value = 0
 
-            ready = self.random.random() >= self.output_pause
+            ready = draw() >= self.output_pause
             if ready != self.out_ready:
-                dut.m_axis_tready.value = int(ready)
+                out_ready.value = int(ready)
                 self.out_ready = ready
 
     def present(self):
@@ -918,13 +935,13 @@ class Env:
             self.beat_index = 0
         if self.current is None:
             return
-        dut = self.dut
+        data, keep, last, user, valid = self.input_ports
         beat = self.current[self.beat_index]
-        dut.s_axis_tdata.value = int.from_bytes(beat.data, "little")
-        dut.s_axis_tkeep.value = beat.keep & ((1 << self.build.beat_bytes) - 1)
-        dut.s_axis_tlast.value = int(beat.last)
-        dut.s_axis_tuser.value = beat.user()
-        dut.s_axis_tvalid.value = 1
+        data.value = int.from_bytes(beat.data, "little")
+        keep.value = beat.keep & self.keep_mask
+        last.value = int(beat.last)
+        user.value = beat.user()
+        valid.value = 1
         self.in_valid = True
 
     def input_accepted(self):

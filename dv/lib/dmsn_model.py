@@ -370,19 +370,23 @@ class Model:
         folded = fold(text)
         carried = len(packet.carried)
         lengths = build.class_lengths
-        longest = max(lengths)
         field_mask = build.segment_bits - 1
         filters = [table.filters[table.map[c]] for c in range(build.classes)]
         failing_words = self.failing_words
+        shifts = [FILTER_FIELD * j for j in range(8)]
 
-        # One hash chain per family in use, each probing the classes of its family
+        # One hash chain per family in use, each probing the classes of its family.
+        # A chain hashes no further back than its longest class.
         chains = []
         for family in sorted({table.family[table.map[c]] for c in range(build.classes)}):
             stops = {}
             for c in range(build.classes):
                 if table.family[table.map[c]] == family:
                     stops.setdefault(lengths[c] - 1, []).append(c)
-            chains.append((keyed_tables(table.keys[family]), stops))
+            reach = max(stops) + 1
+            chains.append((keyed_tables(table.keys[family]), [stops.get(distance, ())
+                                                              for distance in range(reach)],
+                           reach))
 
         # Hits and failing probes per beat. A window reaching before the carried
         # bytes is not hashed here, so a failing word that only such a window
@@ -393,15 +397,15 @@ class Model:
                  for start in range(0, payload_length, width)]
         for position in range(carried, len(text)):
             beat = beats[(position - carried) // width]
-            for tables, stops in chains:
+            for tables, stops, reach in chains:
                 value = 0
-                for distance in range(min(longest, position + 1)):
+                for distance in range(min(reach, position + 1)):
                     value ^= tables[distance][folded[position - distance]]
-                    for c in stops.get(distance, ()):
+                    for c in stops[distance]:
                         segments = filters[c]
                         hit = True
-                        for j in range(8):
-                            index = (value >> (FILTER_FIELD * j)) & field_mask
+                        for j, shift in enumerate(shifts):
+                            index = (value >> shift) & field_mask
                             if failing_words and (table.map[c], j,
                                                   index >> FILTER_WORD_SHIFT) in failing_words:
                                 beat[2] = True
