@@ -185,8 +185,8 @@ class DmsnDram(Reset):
                 self.pending.append(request)
 
             # Answer one due request whenever the R channel is idle
-            if (self.pending and min(request.due for request in self.pending) <= self.cycle
-                    and self.r_channel.empty()):
+            if (self.pending and self.r_channel.empty()
+                    and min(request.due for request in self.pending) <= self.cycle):
                 oldest = {}
                 for request in self.pending:
                     if request.arid not in oldest or request.order < oldest[request.arid].order:
