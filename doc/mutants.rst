@@ -181,9 +181,8 @@ table and script.
 A surviving mutant must be killed by a new test case or proved equivalent to
 the original RTL. At most two rows of the whole table may be waived, each with
 a written reason in section `Waivers`_. The proofs of section
-`Equivalence Proofs`_ are not rerun by ``make mutants``, because they take
-about two hours, but each is bound to the sources it read by a digest
-(section `Proof Digests`_).
+`Equivalence Proofs`_ are not rerun by ``make mutants``, but each is bound to
+the sources it read by a digest (section `Proof Digests`_).
 
 Results
 =======
@@ -315,6 +314,42 @@ units, which release 1.6 changed, were then run on the same export with
 2`` and the waived and proved rows of the Makefile. All of them passed, 41
 killed and 7 counted as proved.
 
+Rows 106 to 110, which replace rows 2, 7, 11, 29 and 44 (section
+`Drawing`_), were committed before any of them ran. They were then run with
+``BUILD_DIR=build-mutants python3 scripts/mutants.py run --ids 106 107 108
+109 110 --jobs 3`` on an export of the committed sources, on which the
+unmutated ``ingress``, ``hash``, ``bloom``, ``cache`` and ``reassembly``
+tests pass. Four rows were killed. Row 106 leaves the free-tag count alone
+when a packet takes a tag or a tag is freed without the other, and fails
+``credit_and_tag_limits``. Row 108 probes only the beats without a byte to
+probe and fails both ``bloom`` cases. Row 109 takes a valid wait entry as the
+first free one and fails 19 of the 23 ``cache`` cases. Row 110 admits an
+append when either the lines or the descriptors have room, and fails
+``lines_exhausted`` and ``descriptors_exhausted``. Row 107 survived. It runs
+the class loop of the hash unit's prefix XOR one place past its end, and the
+extra pass reads an increment past the end and writes only a prefix past the
+end, which is dropped, so no test case can kill it. Its eqy proof could not
+be run, because Yosys with ``read_slang`` did not finish reading the hash unit
+of the small build. It held over 10 GB after 5 minutes on one side alone and
+was stopped, and a run capped at 7 GB ended in an assertion of the reader.
+Row 107 therefore fails every ``make mutants`` run until it is proved or
+replaced.
+
+The record cache, ingress and register units were then split into
+submodules, with their statements moved unchanged. Every row of the three
+units is still found. The text of rows 41, 49, 51, 53, 78, 82, 83, 85 and 89
+stands once in the new files and is followed there. Row 92's text moved into
+``dmsn_cache_arbiter.sv`` with its second copy, so the runner reported the
+row ambiguous. Row 79's text (``for (int lane = 0; lane < 2; lane++)
+begin``) stands many times in the cache, and its own copy moved into
+``dmsn_cache_arbiter.sv`` while others stayed, so the copy nearest its
+recorded line in ``dmsn_cache.sv`` was no longer its own. The copy of every
+row of the three units was checked by comparing the four lines on each side
+of it before and after each split. Rows 79 and 92 are pinned to the first
+copy in ``dmsn_cache_arbiter.sv``, and every other row has the same
+surroundings in both, except that the constants above row 94's check moved
+to the register package.
+
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
 2 waived.
@@ -437,6 +472,12 @@ Id   Test       Line                                      Outcome
 104  release    ``back/dmsn_release.sv:87``               Equivalent under the flag
                                                           order, proved
 105  bloom      ``front/dmsn_bloom.sv:456``               Killed
+106  ingress    ``front/dmsn_ingress.sv:280``             Killed
+107  hash       ``front/dmsn_hash.sv:136``                Survived, equivalent, not
+                                                          proved
+108  bloom      ``front/dmsn_bloom.sv:177``               Killed
+109  cache      ``back/dmsn_cache_waits.sv:72``           Killed
+110  reassembly ``front/dmsn_reassembly.sv:643``          Killed
 ==== ========== ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
@@ -520,33 +561,48 @@ the mutated copy. Every partition is tried with the SAT strategy (depth 2,
 because two identical wide shifters can stall the SAT solver. In mutant 15
 the history window shifter was the one partition left to PDR. A scratch run
 with the same reads on mutant 5, which the window test kills, failed on the
-window history register, so the flow does see a one-line change. The table
-gives the proofs, run with 8 eqy jobs unless stated below. Row 94 changes the
+window history register, so the flow does see a one-line change. Row 94 changes the
 elaboration check of ``dmsn_regs`` that keeps the counters within the two
 banks of 32. The check holds with either compare for the package's 53
 counters, so both sides build the same logic and every partition is proved.
 Row 74's proof left the table with its row.
 
-Proofs 57, 89 and 94 were run again on the committed release 1.6 sources with
-``python3 formal/mutants/prove.py --jobs 2 57 94 89``, beside other runs on
-the same 8 cores, because the file lists of the ingress and register units
-now hold ``dmsn_ingress_police.sv`` and ``dmsn_regs_police.sv``. The
-policing registers and counters raise the partitions of the register block
-from 8,222 to 12,147. The tables give the times of these runs.
+Every proof was run again with ``BUILD_DIR=build-mutants python3
+formal/mutants/prove.py --jobs 2 N`` once the digests were introduced, each
+on an export of the committed sources and beside other runs on the same 8
+cores. The proofs of the units that were not split ran before the splits,
+whose commits leave their files unchanged, as the digests show. Proofs 57 and
+94 read the split ingress and register sources with the same top. Proofs 81,
+83 and 89 take as top the module that holds the row's line (a channel's fill
+table, the cache arbitration and the configuration registers). None of these
+takes parameters, so the proof of the module covers every instance of it.
+Proof 94 keeps the register block as top and reads its five submodules as
+black boxes, because its line is in the top and both sides read the
+submodules from the same files. A scratch run of proof 94 on the killed row
+42, a line of the same top, failed, so the boxed proof sees a change of the
+top's logic. A first run of proof 94 with the whole register block had
+proved 3,224 of 16,055 partitions after 16 minutes and was stopped. The
+table gives the reruns. The size is the number of eqy partitions, or the
+depth of the SymbiYosys job.
 
-==== ===================== ============================ ========== ====== ==========
-Id   Module                Configuration                Partitions Result Time
-==== ===================== ============================ ========== ====== ==========
-6    ``dmsn_window``       ``formal/mutants/m6.eqy``    141        PASS   9 s
-15   ``dmsn_history``      ``formal/mutants/m15.eqy``   8,022      PASS   12 min 7 s
-55   ``dmsn_rate_match``   ``formal/mutants/m55.eqy``   --         PASS   under 1 min
-58   ``dmsn_rate_match``   ``formal/mutants/m58.eqy``   --         PASS   under 1 min
-81   ``dmsn_cache``        ``formal/mutants/m81.eqy``   19,726     PASS   32 min
-83   ``dmsn_cache``        ``formal/mutants/m83.eqy``   19,726     PASS   18 min
-89   ``dmsn_regs``         ``formal/mutants/m89.eqy``   12,147     PASS   27 min 26 s
-94   ``dmsn_regs``         ``formal/mutants/m94.eqy``   12,147     PASS   27 min 2 s
-99   ``dmsn_police_count`` ``formal/mutants/m99.eqy``   372        PASS   11 s
-==== ===================== ============================ ========== ====== ==========
+==== ======================== ============================ ========== ====== ==========
+Id   Module                   Proof                        Size       Result Time
+==== ======================== ============================ ========== ====== ==========
+6    ``dmsn_window``          ``formal/mutants/m6.eqy``    146        PASS   17 s
+15   ``dmsn_history``         ``formal/mutants/m15.eqy``   8,036      PASS   13 min 1 s
+47   ``dmsn_reassembly``      ``formal/mutants/m47.sby``   depth 4    PASS   2 s
+48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   depth 4    PASS   1 s
+55   ``dmsn_rate_match``      ``formal/mutants/m55.eqy``   50         PASS   15 s
+57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   depth 3    PASS   6 s
+58   ``dmsn_rate_match``      ``formal/mutants/m58.eqy``   50         PASS   15 s
+64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``   depth 3    PASS   1 s
+81   ``dmsn_cache_fills``     ``formal/mutants/m81.eqy``   2,435      PASS   2 min 58 s
+83   ``dmsn_cache_arbiter``   ``formal/mutants/m83.eqy``   48         PASS   7 s
+89   ``dmsn_regs_config``     ``formal/mutants/m89.eqy``   834        PASS   1 min 54 s
+94   ``dmsn_regs``, boxed     ``formal/mutants/m94.eqy``   249        PASS   18 s
+99   ``dmsn_police_count``    ``formal/mutants/m99.eqy``   372        PASS   30 s
+104  ``dmsn_release`` small   ``formal/mutants/m104.sby``  depth 3    PASS   4 s
+==== ======================== ============================ ========== ====== ==========
 
 Mutant 81 raises the bound of the allocation loop of a fill table from ``<``
 to ``<=``, the same form as mutants 6 and 15. Mutants 83 and 89 turn the
@@ -555,8 +611,6 @@ register block's TABLE_BASE1 into ``CHANNELS >= 1``, which elaborates the same
 logic in every two-channel build. They differ from the original only in the
 small build, whose tests do not run them. Both are proved on the layout
 build, which has two channels as the large build of row 89's test does.
-Mutant 83 was proved with 8 eqy jobs and mutants 81 and 89 with 2 each, beside
-other runs on the same 8 cores.
 
 Mutant 99 turns the elaboration check of the policing counts, which keeps
 the hits of a beat below one counter step, from ``>=`` into ``>``. The builds
@@ -628,18 +682,6 @@ implies. Without that assumption a bounded run finds a report that reads the
 mutant's set flag 12 cycles after reset, while the original passes the same
 run to 20 cycles. A copy that writes the inverted flag fails the job, which
 shows that the job checks the written value.
-
-The table gives these proofs.
-
-==== ======================== ============================ ========== ===========
-Id   Module                   Configuration                Result     Time
-==== ======================== ============================ ========== ===========
-47   ``dmsn_reassembly``      ``formal/mutants/m47.sby``   PASS       1 s
-48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   PASS       1 s
-57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   PASS       under 1 s
-64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``   PASS       under 1 min
-104  ``dmsn_release`` small   ``formal/mutants/m104.sby``  PASS       1 s
-==== ======================== ============================ ========== ===========
 
 Proof Digests
 =============
