@@ -79,19 +79,31 @@ clean:
 # Each test may run for an hour before it is stopped and counted as failed.
 COVERAGE_TIMEOUT ?= 3600
 
-# The longest tests, longest first, are started ahead of the others
-COVERAGE_FIRST ?= top_parity_figures_large top_rate_match_large top_rate_match_stream_large \
-                  top_police_latency_large top_police_latency_stream_large top_police_figures \
-                  top_reassembly_figures top_reassembly_random_large top_rate_match \
-                  top_rate_match_stream top_attack_large top_parity_figures \
-                  top_reassembly_figures_reordered_large top_reassembly_random top_parity
+# The longest tests and parts, longest first by their measured times, are
+# started ahead of the others. A test's name stands for those of its parts
+# that are not named before it.
+COVERAGE_FIRST ?= top_police_latency_large top_police_latency_stream_large \
+                  top_rate_match_stream_large top_rate_match_large.latency_sweep \
+                  top_police_figures.latency top_parity_figures_large.filter_scrub_full_load \
+                  top_reassembly_figures top_reassembly_random_large.reordered_traffic \
+                  top_rate_match.latency_sweep top_rate_match_stream \
+                  top_attack_large.collision_attack top_parity_figures.filter_scrub_full_load \
+                  top_reassembly_figures_reordered_large top_reassembly_random top_parity \
+                  top_police_figures top_parity_figures top_parity_figures_large \
+                  top_rate_match_large top_reassembly_random_large top_attack_large \
+                  top_rate_match
+
+# A test whose cases are long and independent names its parts in NAME_PARTS,
+# each a case or cases joined by "+". Coverage runs every part, and then the
+# cases that no part names, as runs of their own on the same model and seed.
+COVERAGE_SPACE := $(subst x, ,x)
 
 .PHONY: coverage
 coverage:
 	@BUILD_DIR=$(BUILD_DIR) python3 scripts/coverage.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
 	  --first "$(COVERAGE_FIRST)" \
 	  $(if $(ONLY),--only "$(ONLY)") $(foreach t,$(TESTS),\
-	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1))
+	  $(t):$($(t)_TOP):$($(t)_DIR):$($(t)_MODULE):$($(t)_FILES):$(or $($(t)_SEED),1):$(subst $(COVERAGE_SPACE),/,$(strip $($(t)_PARTS))))
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults in copies of the RTL (dv/mutants.tsv)

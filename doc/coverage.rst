@@ -42,19 +42,21 @@ Option                              Purpose
 
 Toggle coverage is left off, to keep the models small. The C++ model is
 compiled at ``-O1``, because at ``-Os`` the larger units take minutes per file
-to compile, and at ``-O0`` the top-level tests run over ten times slower. All
-compiles share one pool of ``JOBS`` job slots (the number of cores unless
-given), so the top-level models get the whole machine once the unit models
-are done.
+to compile, and at ``-O0`` the top-level tests run over ten times slower.
 
 Test runs
 ---------
 
 Each test runs in its own folder, ``build/coverage/run/NAME``, with the same
-cocotb module, Python path and seed as ``make test`` gives it. The tests run
-in parallel, one per job, and a test is ready as soon as its model is built.
-A free job takes the ready test that ``COVERAGE_FIRST`` in the Makefile names
-first, so the longest tests start early, and then the others in their order.
+cocotb module, Python path and seed as ``make test`` gives it. Builds and
+test runs share one pool of ``JOBS`` job slots (the number of cores unless
+given). A test run takes one slot, and a model's compile takes one slot and
+any further slots that it finds free. A test is ready as soon as its model is
+built. A free slot goes, in this order of preference, to the ready test that
+``COVERAGE_FIRST`` in the Makefile names first, to the next model to build
+(the largest first, at most two at a time), and to the next ready test. The
+longest tests thus start as soon as the large model is built, and the short
+ones fill the slots that they leave.
 
 The model starts from random values (``+verilator+rand+reset+2``), seeded
 with the test's seed (``+verilator+seed+N``), as the simulator starts from a
@@ -70,6 +72,42 @@ the test log after the run.
 A test passes when every test case in its results file passes and its log
 holds no error. A failure listed in ``dv/known_failing.txt`` counts as a known
 issue, as it does for ``make test``.
+
+A test whose cases are long and independent of each other is run in parts,
+so that its cases run side by side. Its registration names the parts in
+``NAME_PARTS``, each a case or several cases joined by ``+``, and a last part
+takes the cases that no part names. Each part runs in its own folder as
+``NAME.CASE`` after its first case, and the last as ``NAME.others``. The
+cocotb module, the seed and the model are those of the whole test, and
+``COCOTB_TEST_FILTER`` selects the cases of the part. Because cocotb seeds
+each case from the module, the case name and the seed, a case draws the same
+random values whether it runs alone or after the other cases, and every case
+still runs exactly once. ``make test-NAME`` runs the whole module as before.
+A part is judged as a test is, and fails as well when a case that it names did
+not run. An assertion failure in a part's log is listed under the whole
+test's name (``NAME.assertions``). The table lists the tests that run in
+parts.
+
+========================================== ============================================
+Test                                       Parts
+========================================== ============================================
+``top_parity_figures_large``               filter_scrub_full_load, cache_scrub_passes,
+                                           line_rate_scrub, others
+``top_parity_figures``                     filter_scrub_full_load, cache_scrub_passes,
+                                           line_rate_scrub, others
+``top_rate_match_large``                   latency_sweep, others
+``top_rate_match``                         latency_sweep, others
+``top_police_figures``                     latency, line_rate, replay_sixteen_ids,
+                                           others
+``top_reassembly_figures``                 line_rate, line_rate_reordered_1pct,
+                                           line_rate_reordered_5pct, latency_hit,
+                                           others
+``top_reassembly_random_large``            reordered_traffic, others
+``top_reassembly_random``                  reordered_traffic, reordered_errors,
+                                           others
+``top_reassembly_figures_reordered_large`` line_rate_reordered_1pct, others
+``top_attack_large``                       collision_attack, others
+========================================== ============================================
 
 Figures
 =======
@@ -105,10 +143,13 @@ Running
 =======
 
 The command is ``make coverage``. It passes every registered test to
-``scripts/coverage.py``, which builds, runs and merges, and prints the
-summaries of ``verilator_coverage``, the exclusions with the number of points
-that each removed, and every cover point with its count. The last line of the
-report has the form shown below.
+``scripts/coverage.py``, which builds, runs and merges. It prints every model
+with the wall time of its Verilator and compile steps and their CPU time,
+every test or part with its result, wall time and CPU time, the summaries of
+``verilator_coverage``, the exclusions with the number of points that each
+removed, and every cover point with its count. The CPU times stay comparable
+on a busy machine, where the wall times do not. The last line of the report
+has the form shown below.
 
 ::
 
@@ -118,9 +159,10 @@ The run exits non-zero when any of these holds:
 
 * a model does not build, which is reported as "not built" with the first
   error,
-* a test fails, times out, is killed by a signal, passes no case, or writes
-  no coverage file, judged as ``make test`` judges it (a case named in
+* a test or part fails, times out, is killed by a signal, passes no case, or
+  writes no coverage file, judged as ``make test`` judges it (a case named in
   ``dv/known_failing.txt`` is reported and does not fail the run),
+* a name in ``COVERAGE_FIRST`` or ``ONLY`` is no registered test or part,
 * an RTL file is compiled by no model whose tests ran,
 * the line or branch figure is under the target,
 * a cover point is not hit, or is in no model that ran ("not built").
@@ -136,11 +178,12 @@ File                     Contents
 ``annotated/``           Sources annotated with the merged counts, counts
                          under 10 marked ``%`` (``%000000`` not hit)
 ``build/NAME/build.log`` Verilator and compiler output of one model
-``run/NAME/sim.log``     Log of one test
+``run/NAME/sim.log``     Log of one test or part
 ======================== ===================================================
 
-A subset of the tests runs with ``make coverage ONLY="fifo regs"``. Its
-figures cover those tests only, and the RTL files that they do not build are
+A subset of the tests runs with ``make coverage ONLY="fifo regs"``. A test's
+name selects all its parts, and ``NAME.CASE`` one part. The figures cover
+those tests only, and the RTL files that they do not build are
 reported as not measured, so such a run always fails.
 
 Exclusions

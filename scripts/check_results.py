@@ -25,11 +25,12 @@ def known_failures(path):
     return names
 
 
-def judge(path, known, pattern=ERROR_PATTERN):
+def judge(path, known, pattern=ERROR_PATTERN, name=None):
     """Passed cases, listed known failures and failures of one test.
 
     The test's log is the sim.log beside its results file, and every line of
-    it that matches pattern is an error of the test's assertions.
+    it that matches pattern is an error of the test's assertions, listed as
+    NAME.assertions (the folder's name unless given).
     """
     passed, listed, failures = 0, [], []
     try:
@@ -56,7 +57,7 @@ def judge(path, known, pattern=ERROR_PATTERN):
     errors = [line for line in log.read_text(errors="replace").splitlines()
               if pattern.search(line)] if log.exists() else ["no simulator log"]
     if errors:
-        test = f"{path.parent.name}.assertions"
+        test = f"{name or path.parent.name}.assertions"
         if test in known:
             listed.append(test)
         else:

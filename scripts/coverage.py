@@ -4,22 +4,26 @@
 # ============================================================================
 """Run every registered cocotb test on Verilator and report RTL coverage.
 
-Each argument names one test as NAME:TOP:DIR:MODULE:FILES:SEED, the way
-dv/tests.mk registers it. The figures are those of verilator_coverage.
+Each argument names one test as NAME:TOP:DIR:MODULE:FILES:SEED[:PARTS], the
+way dv/tests.mk registers it. PARTS splits a test module into runs of its own,
+separated by slashes, each naming its cases joined by plus signs. A part is
+run as NAME.CASE after its first case, and a last run, NAME.others, takes the
+cases that no part names. The figures are those of verilator_coverage.
 """
 
 import argparse
-import concurrent.futures
 import dataclasses
 import fnmatch
 import os
 import pathlib
 import re
+import select
 import shutil
 import subprocess
 import sys
 import threading
 import time
+import xml.etree.ElementTree as ElementTree
 
 import check_results
 
@@ -49,18 +53,53 @@ class Test:
     module: str
     files: str
     seed: int
+    registered: str = ""
+    cases: tuple = ()
+    others: tuple = ()
     result: str = "not run"
     detail: str = ""
     passed: int = 0
     listed: int = 0
     failed: int = 0
     seconds: float = 0.0
+    cpu: float = 0.0
+    build_seconds: list = dataclasses.field(default_factory=lambda: [0.0, 0.0, 0.0])
     coverage: pathlib.Path | None = None
+
+    @property
+    def case_filter(self):
+        """COCOTB_TEST_FILTER of a part: its own cases, or those that no other part names."""
+        module = re.escape(self.module)
+        if self.cases:
+            return rf"^{module}\.({'|'.join(map(re.escape, self.cases))})$"
+        if self.others:
+            return rf"^{module}\.(?!({'|'.join(map(re.escape, self.others))})$)"
+        return ""
 
     @property
     def model(self):
         slug = re.sub(r"[^A-Za-z0-9]+", "_", pathlib.Path(self.files).with_suffix("").as_posix())
         return OUT / "build" / f"{self.top}-{slug}"
+
+
+def parse_test(text):
+    """The runs of one registered test: the whole module, or one per part."""
+    fields = text.split(":")
+    if len(fields) not in (6, 7) or not all(fields[:5]):
+        raise SystemExit(f"bad test description {text!r}")
+    name, seed = fields[0], int(fields[5] or 1)
+    parts = [tuple(part.split("+")) for part in fields[6].split("/")] if fields[6:] else []
+    parts = [part for part in parts if any(part)]
+    if not parts:
+        return [Test(*fields[:5], seed, registered=name)]
+    named = [case for part in parts for case in part]
+    if not all(named) or len(set(named)) != len(named):
+        raise SystemExit(f"{name}: each part must name different cases: {fields[6]!r}")
+    tests = [Test(f"{name}.{part[0]}", *fields[1:5], seed, registered=name, cases=part)
+             for part in parts]
+    tests.append(Test(f"{name}.others", *fields[1:5], seed, registered=name,
+                      others=tuple(named)))
+    return tests
 
 
 def sources(filelist, found=None):
@@ -87,12 +126,39 @@ def cocotb_config(option):
     return tool("cocotb-config", option).strip()
 
 
+def measured(command, timeout=None, **options):
+    """Run a command and return its exit code, its CPU seconds and whether it timed out.
+
+    The CPU time counts the command's own children, so it stays comparable
+    on a busy machine where the wall time does not.
+    """
+    process = subprocess.Popen(command, **options)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime, expired.is_set()
+
+
 # ============================================================================
 # Build and run
 # ============================================================================
 
-def build_model(test, jobserver):
-    """Build the model of a test's toplevel and file list, and return the error."""
+def build_model(test, jobserver, times):
+    """Build the model of a test's toplevel and file list, and return the error.
+
+    times takes the wall seconds of the Verilator and C++ compile steps, and the
+    CPU seconds of both.
+    """
     obj = test.model / "obj"
     libs = cocotb_config("--lib-dir")
     share = pathlib.Path(cocotb_config("--share"))
@@ -113,15 +179,18 @@ def build_model(test, jobserver):
         shutil.rmtree(obj, ignore_errors=True)
         options.write_text(recipe)
 
-    # All compiles share one pool of job slots
+    # All compiles and runs share one pool of job slots
     env = dict(os.environ, MAKEFLAGS=f"-j --jobserver-auth={jobserver[0]},{jobserver[1]}")
     log = test.model / "build.log"
     with open(log, "w") as stream:
-        for command in (verilate, compile_model):
+        for step, command in enumerate((verilate, compile_model)):
             stream.write(" ".join(command) + "\n")
             stream.flush()
-            status = subprocess.run(command, cwd=ROOT, stdout=stream, stderr=subprocess.STDOUT,
-                                    env=env, pass_fds=jobserver).returncode
+            start = time.monotonic()
+            status, cpu, _ = measured(command, cwd=ROOT, stdout=stream,
+                                      stderr=subprocess.STDOUT, env=env, pass_fds=jobserver)
+            times[step] = time.monotonic() - start
+            times[2] += cpu
             if status:
                 errors = [line for line in log.read_text(errors="replace").splitlines()
                           if "%Error" in line or "error:" in line]
@@ -141,6 +210,7 @@ def run_test(test, timeout, known):
                COCOTB_TEST_MODULES=test.module, COCOTB_TOPLEVEL=test.top,
                COCOTB_RESULTS_FILE=str(ROOT / folder / "results.xml"),
                COCOTB_RANDOM_SEED=str(test.seed), COCOTB_TRUST_INERTIAL_WRITES="1",
+               COCOTB_TEST_FILTER=test.case_filter,
                TOPLEVEL_LANG="verilog", DMSN_ROOT=str(ROOT),
                PYTHONPATH=os.pathsep.join(filter(None, [
                    str(ROOT / test.test_dir), str(ROOT / "dv" / "lib"),
@@ -148,11 +218,10 @@ def run_test(test, timeout, known):
     command = [str(ROOT / test.model / "obj" / test.top), f"+verilator+seed+{test.seed}",
                *RUN_ARGS]
     with open(folder / "sim.log", "w") as stream:
-        try:
-            status = subprocess.run(command, cwd=folder, env=env, stdout=stream,
-                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            test.result, test.detail, test.failed = "timeout", f"stopped after {timeout} s", 1
+        status, test.cpu, expired = measured(command, timeout, cwd=folder, env=env,
+                                             stdout=stream, stderr=subprocess.STDOUT)
+    if expired:
+        test.result, test.detail, test.failed = "timeout", f"stopped after {timeout} s", 1
     test.seconds = time.monotonic() - start
     if test.result != "timeout":
         judge(test, folder, known, status)
@@ -162,9 +231,15 @@ def run_test(test, timeout, known):
 def judge(test, folder, known, status):
     """Set the result as check_results.py judges it, then require coverage data."""
     test.passed, listed, failures = check_results.judge(folder / "results.xml", known,
-                                                         VERILATOR_ERROR)
+                                                         VERILATOR_ERROR, test.registered)
     if status < 0:
         failures.insert(0, f"simulator killed by signal {-status}")
+    if test.cases and test.passed + len(listed):
+        ran = {case.get("name") for case in
+               ElementTree.parse(folder / "results.xml").getroot().iter("testcase")}
+        missing = sorted(set(test.cases) - ran)
+        if missing:
+            failures.append("cases not run: " + " ".join(missing))
     test.listed, test.failed = len(listed), len(failures)
     if failures:
         test.result, test.detail = "fail", "; ".join(failures)
@@ -174,6 +249,91 @@ def judge(test, folder, known, status):
         test.result = "known issue" if listed else "pass"
         test.detail = "; ".join(listed)
         test.coverage = folder / "coverage.dat"
+
+
+def take_slot(reader):
+    """Read one token from the jobserver pipe, which make may have left non-blocking."""
+    while True:
+        try:
+            if os.read(reader, 1):
+                return
+        except BlockingIOError:
+            pass
+        select.select([reader], [], [])
+
+
+def run_tests(order, args, known):
+    """Build every model and run every test, within one pool of job slots.
+
+    A slot is a token of the jobserver pipe that the compiles share, so a
+    model's make takes slots beside the running tests. A free slot goes to the
+    ready test named earliest in --first, else to the next model to build
+    (the largest first, at most --builds at a time), else to the next ready
+    test. The longest tests thus start as soon as their model is built, and
+    the short ones fill the slots that are left.
+    """
+    first = args.first.split()
+    waiting = list(order)
+    ready, threads = [], []
+    building = 0
+    changed = threading.Condition()
+    jobserver = os.pipe()
+    os.write(jobserver[1], b"+" * max(args.jobs, 1))
+
+    def rank(test):
+        for name in (test.name, test.registered):
+            if name in first:
+                return first.index(name)
+        return len(first)
+
+    def build(group):
+        nonlocal building
+        try:
+            error = build_model(group[0], jobserver, group[0].build_seconds)
+        except Exception as failure:
+            error = f"build stopped: {failure}"
+        with changed:
+            for test in group:
+                if error:
+                    test.result, test.detail, test.failed = "not built", error, 1
+                else:
+                    ready.append(test)
+            building -= 1
+            changed.notify()
+        os.write(jobserver[1], b"+")
+
+    def run(test):
+        try:
+            run_test(test, args.timeout, known)
+        finally:
+            os.write(jobserver[1], b"+")
+
+    while True:
+        with changed:
+            while not ready and (not waiting or building >= args.builds):
+                if not waiting and not building:
+                    break
+                changed.wait()
+            if not ready and not waiting and not building:
+                break
+        take_slot(jobserver[0])
+        with changed:
+            ready.sort(key=rank)
+            if ready and rank(ready[0]) < len(first):
+                work = (run, ready.pop(0))
+            elif waiting and building < args.builds:
+                building += 1
+                work = (build, waiting.pop(0))
+            elif ready:
+                work = (run, ready.pop(0))
+            else:
+                os.write(jobserver[1], b"+")
+                continue
+        thread = threading.Thread(target=work[0], args=(work[1],))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
 
 
 # ============================================================================
@@ -269,12 +429,13 @@ def declared_covers():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("tests", nargs="*", help="NAME:TOP:DIR:MODULE:FILES:SEED")
+    parser.add_argument("tests", nargs="*", help="NAME:TOP:DIR:MODULE:FILES:SEED[:PARTS]")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--only", default="", help="run only these test names")
-    parser.add_argument("--first", default="", help="tests to start ahead of the others")
+    parser.add_argument("--only", default="", help="run only these tests or parts")
+    parser.add_argument("--first", default="", help="tests or parts to start ahead of the others")
+    parser.add_argument("--builds", type=int, default=2, help="models built at once")
     parser.add_argument("--known", help=f"known failing test cases (default {KNOWN})")
     args = parser.parse_args()
     known = check_results.known_failures(pathlib.Path(args.known).resolve() if args.known
@@ -282,14 +443,11 @@ def main():
     os.chdir(ROOT)
     start = time.monotonic()
 
-    tests = []
-    for text in args.tests:
-        fields = text.split(":")
-        if len(fields) != 6 or not all(fields[:5]):
-            raise SystemExit(f"bad test description {text!r}")
-        tests.append(Test(*fields[:5], int(fields[5] or 1)))
-    unknown = set(args.only.split()) - {test.name for test in tests}
-    tests = [test for test in tests if not args.only.split() or test.name in args.only.split()]
+    tests = [test for text in args.tests for test in parse_test(text)]
+    only = set(args.only.split())
+    names = {test.name for test in tests} | {test.registered for test in tests}
+    unknown = (only | set(args.first.split())) - names
+    tests = [test for test in tests if not only or {test.name, test.registered} & only]
     if unknown or not tests:
         print(f"COVERAGE FAIL no registered test {' '.join(sorted(unknown))}".rstrip())
         return 1
@@ -301,39 +459,22 @@ def main():
         models.setdefault(test.model, []).append(test)
     order = sorted(models.values(), key=lambda group: -len(sources(ROOT / group[0].files)))
 
-    # Each model's tests are ready as soon as it is built. A free job takes the
-    # ready test named earliest in --first, so the longest tests start early
-    first = args.first.split()
-    ready, lock = [], threading.Lock()
+    run_tests(order, args, known)
 
-    def run_next():
-        with lock:
-            ready.sort(key=lambda test: first.index(test.name) if test.name in first
-                       else len(first))
-            test = ready.pop(0)
-        return run_test(test, args.timeout, known)
-
-    jobserver = os.pipe()
-    os.write(jobserver[1], b"+" * max(args.jobs - 1, 0))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        builds = {pool.submit(build_model, group[0], jobserver): group for group in order}
-        running = []
-        for future in concurrent.futures.as_completed(builds):
-            error = future.result()
-            for test in builds[future]:
-                if error:
-                    test.result, test.detail, test.failed = "not built", error, 1
-                else:
-                    with lock:
-                        ready.append(test)
-                    running.append(pool.submit(run_next))
-        for future in running:
-            future.result()
-
-    print(f"{'Test':<26} {'Toplevel':<18} {'Result':<12} {'Time s':>7}  Detail")
+    print(f"{'Model':<44} {'Tests':>5} {'Verilate s':>10} {'Compile s':>9} {'CPU s':>7}")
+    for group in order:
+        verilate, compile_model, cpu = group[0].build_seconds
+        print(f"{group[0].model.name:<44} {len(group):>5} {verilate:>10.0f} {compile_model:>9.0f} "
+              f"{cpu:>7.0f}")
+    print()
+    width = max(26, *(len(test.name) for test in tests))
+    print(f"{'Test':<{width}} {'Toplevel':<18} {'Result':<12} {'Time s':>7} {'CPU s':>7}  Detail")
     for test in tests:
-        print(f"{test.name:<26} {test.top:<18} {test.result:<12} {test.seconds:7.0f}  "
-              f"{test.detail[:160]}")
+        print(f"{test.name:<{width}} {test.top:<18} {test.result:<12} {test.seconds:7.0f} "
+              f"{test.cpu:7.0f}  {test.detail[:160]}")
+    builds = sum(group[0].build_seconds[2] for group in order)
+    runs = sum(test.cpu for test in tests)
+    print(f"CPU time: builds {builds:.0f} s, tests {runs:.0f} s")
     print(f"{sum(test.passed for test in tests)} passed, "
           f"{sum(test.failed for test in tests)} failed")
     if any(test.listed for test in tests):

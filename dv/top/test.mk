@@ -121,6 +121,7 @@ top_attack_large_DIR    := dv/top
 top_attack_large_MODULE := test_attack_large
 top_attack_large_FILES  := dv/top/large.f
 top_attack_large_SEED   := 13
+top_attack_large_PARTS  := collision_attack
 
 TESTS += top_pressure_large
 top_pressure_large_TOP    := dmsn_top_large
@@ -155,6 +156,7 @@ top_reassembly_random_DIR    := dv/top
 top_reassembly_random_MODULE := test_reassembly_random
 top_reassembly_random_FILES  := dv/top/small.f
 top_reassembly_random_SEED   := 19
+top_reassembly_random_PARTS  := reordered_traffic reordered_errors
 
 TESTS += top_reassembly_random_large
 top_reassembly_random_large_TOP    := dmsn_top_large
@@ -162,12 +164,14 @@ top_reassembly_random_large_DIR    := dv/top
 top_reassembly_random_large_MODULE := test_reassembly_random_large
 top_reassembly_random_large_FILES  := dv/top/large.f
 top_reassembly_random_large_SEED   := 29
+top_reassembly_random_large_PARTS  := reordered_traffic
 
 TESTS += top_reassembly_figures
 top_reassembly_figures_TOP    := dmsn_top_small
 top_reassembly_figures_DIR    := dv/top
 top_reassembly_figures_MODULE := test_reassembly_figures
 top_reassembly_figures_FILES  := dv/top/small.f
+top_reassembly_figures_PARTS  := line_rate line_rate_reordered_1pct line_rate_reordered_5pct latency_hit
 
 TESTS += top_reassembly_figures_large
 top_reassembly_figures_large_TOP    := dmsn_top_large
@@ -186,18 +190,21 @@ top_reassembly_figures_reordered_large_TOP    := dmsn_top_large
 top_reassembly_figures_reordered_large_DIR    := dv/top
 top_reassembly_figures_reordered_large_MODULE := test_reassembly_figures_reordered_large
 top_reassembly_figures_reordered_large_FILES  := dv/top/large.f
+top_reassembly_figures_reordered_large_PARTS  := line_rate_reordered_1pct
 
 TESTS += top_rate_match
 top_rate_match_TOP    := dmsn_top_small
 top_rate_match_DIR    := dv/top
 top_rate_match_MODULE := test_rate_match
 top_rate_match_FILES  := dv/top/small.f
+top_rate_match_PARTS  := latency_sweep
 
 TESTS += top_rate_match_large
 top_rate_match_large_TOP    := dmsn_top_large
 top_rate_match_large_DIR    := dv/top
 top_rate_match_large_MODULE := test_rate_match_large
 top_rate_match_large_FILES  := dv/top/large.f
+top_rate_match_large_PARTS  := latency_sweep
 
 TESTS += top_rate_match_stream_large
 top_rate_match_stream_large_TOP    := dmsn_top_large
@@ -242,12 +249,14 @@ top_parity_figures_TOP    := dmsn_top_small
 top_parity_figures_DIR    := dv/top
 top_parity_figures_MODULE := test_parity_figures
 top_parity_figures_FILES  := dv/top/small.f
+top_parity_figures_PARTS  := filter_scrub_full_load cache_scrub_passes line_rate_scrub
 
 TESTS += top_parity_figures_large
 top_parity_figures_large_TOP    := dmsn_top_large
 top_parity_figures_large_DIR    := dv/top
 top_parity_figures_large_MODULE := test_parity_figures_large
 top_parity_figures_large_FILES  := dv/top/large.f
+top_parity_figures_large_PARTS  := filter_scrub_full_load cache_scrub_passes line_rate_scrub
 
 TESTS += top_channels_large
 top_channels_large_TOP    := dmsn_top_large
@@ -291,6 +300,7 @@ top_police_figures_TOP    := dmsn_top_small
 top_police_figures_DIR    := dv/top
 top_police_figures_MODULE := test_police_figures
 top_police_figures_FILES  := dv/top/small.f
+top_police_figures_PARTS  := latency line_rate replay_sixteen_ids
 
 TESTS += top_police_figures_large
 top_police_figures_large_TOP    := dmsn_top_large
