@@ -44,6 +44,13 @@ Toggle coverage is left off, to keep the models small. The C++ model is
 compiled at ``-O1``, because at ``-Os`` the larger units take minutes per file
 to compile, and at ``-O0`` the top-level tests run over ten times slower.
 
+The Verilator runtime (``verilated.o`` and the objects beside it) depends
+only on its compile commands, which are the same for every model built with
+the same options. The first model of a kind publishes its runtime objects in
+``build/coverage/build/runtime``, and the models built after it link those
+instead of compiling their own. The runtime takes about 20 s of compiler time,
+which is most of a small unit model's build.
+
 Test runs
 ---------
 
@@ -178,6 +185,7 @@ File                     Contents
 ``annotated/``           Sources annotated with the merged counts, counts
                          under 10 marked ``%`` (``%000000`` not hit)
 ``build/NAME/build.log`` Verilator and compiler output of one model
+``build/runtime/KEY/``   Verilator runtime objects shared by the models
 ``run/NAME/sim.log``     Log of one test or part
 ======================== ===================================================
 

@@ -14,6 +14,7 @@ cases that no part names. The figures are those of verilator_coverage.
 import argparse
 import dataclasses
 import fnmatch
+import hashlib
 import os
 import pathlib
 import re
@@ -182,8 +183,13 @@ def build_model(test, jobserver, times):
     # All compiles and runs share one pool of job slots
     env = dict(os.environ, MAKEFLAGS=f"-j --jobserver-auth={jobserver[0]},{jobserver[1]}")
     log = test.model / "build.log"
+    runtime = None
     with open(log, "w") as stream:
         for step, command in enumerate((verilate, compile_model)):
+            if step:
+                runtime, shared = runtime_objects(obj, compile_model)
+                if shared:
+                    command = command + ["VK_GLOBAL_OBJS=", "LOADLIBES=" + " ".join(shared)]
             stream.write(" ".join(command) + "\n")
             stream.flush()
             start = time.monotonic()
@@ -195,7 +201,55 @@ def build_model(test, jobserver, times):
                 errors = [line for line in log.read_text(errors="replace").splitlines()
                           if "%Error" in line or "error:" in line]
                 return errors[0].strip() if errors else f"{command[0]} exited {status}"
+    if runtime:
+        publish_runtime(obj, *runtime)
     return ""
+
+
+def runtime_objects(obj, compile_model):
+    """The Verilator runtime objects of a model, compiled once for all models alike.
+
+    The runtime (verilated.o and the like) depends only on the compile
+    commands, so models whose commands for it are the same link one copy.
+    Returns what the first model of a kind must publish, else the objects to
+    link.
+    """
+    names, listing = [], False
+    for line in (obj / "Vtop_classes.mk").read_text().splitlines():
+        if line.startswith(("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW")):
+            listing = True
+        elif listing:
+            name = line.strip().rstrip("\\").strip()
+            if name:
+                names.append(name + ".o")
+            listing = line.rstrip().endswith("\\")
+    if not names:
+        return None, []
+    env = {name: value for name, value in os.environ.items()
+           if name not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
+    commands = subprocess.run([*compile_model, "-n", "-B", *names], cwd=ROOT, env=env,
+                              capture_output=True, text=True)
+    if commands.returncode:
+        return None, []
+    lines = [line for line in commands.stdout.splitlines() if not line.startswith("make")]
+    key = hashlib.sha1("\n".join(lines).encode()).hexdigest()[:16]
+    folder = (OUT / "build" / "runtime" / key).resolve()
+    if (folder / "done").exists():
+        return None, [str(folder / name) for name in names]
+    return (folder, names), []
+
+
+def publish_runtime(obj, folder, names):
+    staging = folder.with_name(f"{folder.name}.{os.getpid()}.{threading.get_ident()}")
+    shutil.rmtree(staging, ignore_errors=True)
+    staging.mkdir(parents=True)
+    for name in names:
+        shutil.copy2(obj / name, staging / name)
+    (staging / "done").write_text("")
+    try:
+        staging.rename(folder)
+    except OSError:
+        shutil.rmtree(staging, ignore_errors=True)
 
 
 def run_test(test, timeout, known):
