@@ -58,12 +58,16 @@ Each test runs in its own folder, ``build/coverage/run/NAME``, with the same
 cocotb module, Python path and seed as ``make test`` gives it. Builds and
 test runs share one pool of ``JOBS`` job slots (the number of cores unless
 given). A test run takes one slot, and a model's compile takes one slot and
-any further slots that it finds free. A test is ready as soon as its model is
-built. A free slot goes, in this order of preference, to the ready test that
-``COVERAGE_FIRST`` in the Makefile names first, to the next model to build
-(the largest first, at most two at a time), and to the next ready test. The
-longest tests thus start as soon as the large model is built, and the short
-ones fill the slots that they leave.
+any further slots that it finds free. A test ranks by its place in
+``COVERAGE_FIRST`` in the Makefile, where the longest tests stand first, and
+the tests not named there rank last. A model ranks by its best test. A free
+slot goes to the best ranked of the next model to build (at most two at a
+time) and the ready tests, a model first on equal rank. A test is ready as
+soon as its model is built, but waits while a model that ranks before it is
+still to be built, so that the compile of that model takes the free slots.
+The top-level models are thus built first on the whole machine, the longest
+tests start as soon as they are built, and the unit models and short tests
+fill the slots that the long tests leave.
 
 The model starts from random values (``+verilator+rand+reset+2``), seeded
 with the test's seed (``+verilator+seed+N``), as the simulator starts from a

@@ -320,16 +320,17 @@ def run_tests(order, args, known):
     """Build every model and run every test, within one pool of job slots.
 
     A slot is a token of the jobserver pipe that the compiles share, so a
-    model's make takes slots beside the running tests. A free slot goes to the
-    ready test named earliest in --first, else to the next model to build
-    (the largest first, at most --builds at a time), else to the next ready
-    test. The longest tests thus start as soon as their model is built, and
-    the short ones fill the slots that are left.
+    model's make takes slots beside the running tests. Every test ranks by
+    its place in --first (the tests not named there rank last, equal), and
+    every model by its best test. A free slot goes to the best ranked of the
+    next model to build (at most --builds at a time) and the ready tests, a
+    model first on equal rank. A test waits while a model that ranks before
+    it is still to be built, so that model's make takes the free slots. The
+    longest tests thus start as soon as the top-level models are built, and
+    the unit models and short tests fill the slots that they leave.
     """
     first = args.first.split()
-    waiting = list(order)
-    ready, threads = [], []
-    building = 0
+    ready, threads, building = [], [], []
     changed = threading.Condition()
     jobserver = os.pipe()
     os.write(jobserver[1], b"+" * max(args.jobs, 1))
@@ -340,8 +341,24 @@ def run_tests(order, args, known):
                 return first.index(name)
         return len(first)
 
+    def model_rank(group):
+        return min(rank(test) for test in group)
+
+    waiting = sorted(order, key=model_rank)
+
+    def choose():
+        candidates = []
+        if waiting and len(building) < args.builds:
+            candidates.append((model_rank(waiting[0]), 0, build))
+        if ready:
+            candidates.append((min(rank(test) for test in ready), 1, run))
+        if not candidates:
+            return None
+        best, _, work = min(candidates)
+        held = min((model_rank(group) for group in building + waiting), default=best)
+        return None if work is run and best > held else work
+
     def build(group):
-        nonlocal building
         try:
             error = build_model(group[0], jobserver, group[0].build_seconds)
         except Exception as failure:
@@ -352,7 +369,7 @@ def run_tests(order, args, known):
                     test.result, test.detail, test.failed = "not built", error, 1
                 else:
                     ready.append(test)
-            building -= 1
+            building.remove(group)
             changed.notify()
         os.write(jobserver[1], b"+")
 
@@ -364,26 +381,23 @@ def run_tests(order, args, known):
 
     while True:
         with changed:
-            while not ready and (not waiting or building >= args.builds):
-                if not waiting and not building:
-                    break
+            while choose() is None and (waiting or building or ready):
                 changed.wait()
-            if not ready and not waiting and not building:
+            if not (waiting or building or ready):
                 break
         take_slot(jobserver[0])
         with changed:
-            ready.sort(key=rank)
-            if ready and rank(ready[0]) < len(first):
-                work = (run, ready.pop(0))
-            elif waiting and building < args.builds:
-                building += 1
-                work = (build, waiting.pop(0))
-            elif ready:
-                work = (run, ready.pop(0))
-            else:
-                os.write(jobserver[1], b"+")
-                continue
-        thread = threading.Thread(target=work[0], args=(work[1],))
+            work = choose()
+            if work is build:
+                item = waiting.pop(0)
+                building.append(item)
+            elif work is run:
+                ready.sort(key=rank)
+                item = ready.pop(0)
+        if work is None:
+            os.write(jobserver[1], b"+")
+            continue
+        thread = threading.Thread(target=work, args=(item,))
         thread.start()
         threads.append(thread)
     for thread in threads:
