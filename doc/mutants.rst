@@ -350,6 +350,15 @@ copy in ``dmsn_cache_arbiter.sv``, and every other row has the same
 surroundings in both, except that the constants above row 94's check moved
 to the register package.
 
+The whole table was then run with ``BUILD_DIR=build-mutants make mutants
+JOBS=3`` on an export of the committed sources after the three splits, with
+the digests of every proof recorded. The unmutated test of every row passes
+on the same export. The run took 12 min (718 s) beside other runs on the
+same 8 cores, covered the 97 rows of the table and ended with ``96 passed, 1
+failed``. Of these rows, 80 were killed, 14 were counted as proved with their
+digests matching and 2 survived as waived. Row 107 survived and failed the
+run.
+
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
 2 waived.
