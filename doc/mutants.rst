@@ -332,6 +332,11 @@ end, which is dropped, so no test case can kill it. Its eqy proof could not
 be run, because Yosys with ``read_slang`` did not finish reading the hash unit
 of the small build. It held over 10 GB after 5 minutes on one side alone and
 was stopped, and a run capped at 7 GB ended in an assertion of the reader.
+The split equivalence check, run as ``make eqsplit-hash-small`` with
+``SPLIT_BASE`` at the committed sources on a clone holding the mutated line,
+found the synthesized mutant of the small build equal to the original module,
+and the same check of the killed row 34 found a difference. That check
+compares a netlist, not the mutated source, and is not counted as a proof.
 Row 107 therefore fails every ``make mutants`` run until it is proved or
 replaced.
 
