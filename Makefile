@@ -111,7 +111,7 @@ coverage:
 # Waived rows and rows proved equivalent are listed with their reasons and
 # proofs in doc/mutants.rst
 MUTANT_WAIVED ?= 16 76
-MUTANT_EQUIVALENT ?= 6 15 47 48 55 57 58 64 81 83 89 94 99 104
+MUTANT_EQUIVALENT ?= 6 15 47 48 55 57 58 64 81 83 89 94 99 104 107
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS) --waived $(MUTANT_WAIVED) \

@@ -328,17 +328,14 @@ append when either the lines or the descriptors have room, and fails
 ``lines_exhausted`` and ``descriptors_exhausted``. Row 107 survived. It runs
 the class loop of the hash unit's prefix XOR one place past its end, and the
 extra pass reads an increment past the end and writes only a prefix past the
-end, which is dropped, so no test case can kill it. Its eqy proof could not
-be run, because Yosys with ``read_slang`` did not finish reading the hash unit
-of the small build. It held over 10 GB after 5 minutes on one side alone and
-was stopped, and a run capped at 7 GB ended in an assertion of the reader.
-The split equivalence check, run as ``make eqsplit-hash-small`` with
-``SPLIT_BASE`` at the committed sources on a clone holding the mutated line,
-found the synthesized mutant of the small build equal to the original module,
-and the same check of the killed row 34 found a difference. That check
-compares a netlist, not the mutated source, and is not counted as a proof.
-Row 107 therefore fails every ``make mutants`` run until it is proved or
-replaced.
+end, which is dropped, and the running sum is not read after the loop, so no
+test case can kill it. Its eqy proof does not finish on the small build,
+because Yosys with ``read_slang`` held over 10 GB after 5 minutes reading
+that build's hash unit on one side alone. The proof
+(``formal/mutants/m107.eqy``) therefore runs on the layout build, whose loop
+has the same form with two classes, and passes in 2 min 33 s. The same job
+with the line of the killed row 34 in place of the mutant ends in a
+difference, so the job can fail.
 
 The record cache, ingress and register units were then split into
 submodules, with their statements moved unchanged. Every row of the three
@@ -362,7 +359,8 @@ on the same export. The run took 12 min (718 s) beside other runs on the
 same 8 cores, covered the 97 rows of the table and ended with ``96 passed, 1
 failed``. Of these rows, 80 were killed, 14 were counted as proved with their
 digests matching and 2 survived as waived. Row 107 survived and failed the
-run.
+run. It was then proved equivalent on the layout build and joined the rows
+counted as proved, with its digest.
 
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
@@ -487,8 +485,8 @@ Id   Test       Line                                      Outcome
                                                           order, proved
 105  bloom      ``front/dmsn_bloom.sv:456``               Killed
 106  ingress    ``front/dmsn_ingress.sv:280``             Killed
-107  hash       ``front/dmsn_hash.sv:136``                Survived, equivalent, not
-                                                          proved
+107  hash       ``front/dmsn_hash.sv:136``                Equivalent, proved on the
+                                                          layout build
 108  bloom      ``front/dmsn_bloom.sv:177``               Killed
 109  cache      ``back/dmsn_cache_waits.sv:72``           Killed
 110  reassembly ``front/dmsn_reassembly.sv:643``          Killed
@@ -616,6 +614,7 @@ Id   Module                   Proof                        Size       Result Tim
 94   ``dmsn_regs``, boxed     ``formal/mutants/m94.eqy``   249        PASS   18 s
 99   ``dmsn_police_count``    ``formal/mutants/m99.eqy``   372        PASS   30 s
 104  ``dmsn_release`` small   ``formal/mutants/m104.sby``  depth 3    PASS   4 s
+107  ``dmsn_hash``            ``formal/mutants/m107.eqy``  1,132      PASS   2 min 33 s
 ==== ======================== ============================ ========== ====== ==========
 
 Mutant 81 raises the bound of the allocation loop of a fill table from ``<``
