@@ -933,228 +933,248 @@ Each cover point is a ``cover property`` in the bound checker of the unit
 that it observes, and is counted over every instance and every test. The
 table lists them by checker.
 
-=========================== ============================================= =======================================================
-Checker                     Cover point                                   Hit when
-=========================== ============================================= =======================================================
-``dmsn_ingress_checker``    ``sequence_gap``                              A packet counts in SEQUENCE_GAPS
-\                           ``oversize_cut``                              A packet counts in OVERSIZE_PACKETS
-\                           ``carried_bytes``                             A first beat carries bytes of its flow
-\                           ``carried_bytes_full``                        A first beat carries 63 bytes
-\                           ``empty_packet``                              A first beat is the last and has no byte
-\                           ``fault_keep_before_last``                    A beat before the last has a ``tkeep`` bit clear
-\                           ``fault_keep_hole``                           A last beat has a hole in ``tkeep``
-\                           ``fault_sideband_changed``                    A later beat's flow, seq, stream or groups differ
-\                           ``fault_eos``                                 ``eos`` differs from ``tlast``
-\                           ``fault_flow_range``                          A stream packet names a flow out of range
-\                           ``collector_backpressure``                    ``tvalid`` is high with no collector credit left
-\                           ``tags_exhausted``                            A first beat waits with no free tag
-\                           ``history_full``                              A first beat waits with fewer than two free lines
-\                           ``rate_match_hold``                           A first beat waits while unpaid charges exceed the allowance
-\                           ``rate_match_within_allowance``               A last beat is accepted with unpaid charges at the allowance
-\                           ``rate_match_lowered``                        The collector lowers a charge
-\                           ``rate_match_settled``                        Release settles a charge
-\                           ``rate_match_settle_meets_lower``             A lowering and a settlement in one cycle
-``dmsn_rate_match_checker`` ``lowered_at_head``                           A lowering reaches the oldest unpaid charge
-\                           ``lowered_after_paid``                        A lowering finds its charge repaid
-\                           ``settled_at_head``                           A settlement reaches the oldest unpaid charge
-\                           ``settled_after_paid``                        A settlement finds its charge repaid
-\                           ``two_pending``                               Two charges wait for stage 3
-\                           ``pending_repaid``                            A charge leaves stage 3 partly repaid
-\                           ``accept_with_unpaid``                        A last beat is accepted with charges unpaid
-``dmsn_collector_checker``  ``reorder_full``                              Every reorder slot is held
-\                           ``tracker_backpressure``                      A candidate waits on the tracker
-\                           ``end_mark``                                  A bare end mark is sent
-``dmsn_tracker_checker``    ``tracker_full``                              A candidate waits with every tracker entry in use
-\                           ``extension_walk``                            A candidate goes on to an extension row
-\                           ``chain_limit_error``                         A candidate reaches CHAIN_LIMIT with rows left
-\                           ``case_pair_fetched``                         A row has agreeing case-sensitive and
-                                                                          case-insensitive slots for one candidate
-\                           ``two_lane_lookup``                           Two lookups of one candidate are taken together
-\                           ``match_drain``                               Release drains IDs beyond the first two
-\                           ``row_write_meets_lookup``                    A bucket row write meets a waiting candidate
-``dmsn_cache_checker``      ``miss_merged``                               A lane 0 miss joins a fill already out
-\                           ``invalidate_waited_line``                    An invalidation turns a fill stale before it returns
-\                           ``invalidate_returned_fill``                  An invalidation turns a returned fill stale before it
-                                                                          is installed
-\                           ``fill_table_full``                           No fill entry is free
-\                           ``wait_pool_full``                            No entry of the waiting pool is free
-\                           ``fill_error``                                A fill holds an error response
-\                           ``tag_failure_on_lookup``                     A lookup lane finds a tag entry of its set failing
-\                           ``data_failure_retried_from_fill``            A retried lookup that missed reaches the comparator
-                                                                          without error
-\                           ``data_failure_twice``                        A retried lookup hits failing data again
-\                           ``scrub_tag_failure``                         The scrub finds a tag entry failing
-\                           ``scrub_data_failure``                        The scrub finds a data word failing
-\                           ``scrub_meets_command_invalidation``          A scrub invalidation and a command invalidation of
-                                                                          one record are in the tag stage in consecutive cycles
-\                           ``lookup_visits_scrub_line``                  A lookup hits the line at the scrub pointer
-\                           ``retry_waits_for_fill``                      A parity invalidation is taken with no fill entry
-                                                                          free
-\                           ``repairs_queued``                            Three or more parity repairs wait in the queue
-\                           ``scrub_pass_done``                           A cache scrub pass completes
-\                           ``parked_channel_0``                          A lookup parks on channel 0's wait list
-\                           ``parked_channel_1``                          A lookup parks on channel 1's wait list
-\                           ``reentry_hit``                               A lookup re-entering from a wait list hits
-\                           ``reentry_merge``                             A lookup re-entering from a wait list merges onto a
-                                                                          fill
-\                           ``reentry_allocates``                         A lookup re-entering from a wait list allocates a fill
-                                                                          entry
-\                           ``merge_at_install_start``                    A lookup merges onto a fill in the cycle its install
-                                                                          starts
-\                           ``invalidation_at_install_start``             An invalidation marks a fill stale in the cycle its
-                                                                          install starts
-\                           ``both_channels_complete``                    Fills of both channels return their last beat in one
-                                                                          cycle
-\                           ``way_retired``                               A failing data check retires a suspect way
-``dmsn_compare_checker``    ``match_in_carried_bytes``                    A match starts in the carried bytes
-\                           ``match_from_earlier_beat``                   A match starts in an earlier beat of the packet
-\                           ``nocase_match``                              A case-insensitive record matches
-\                           ``malformed_record``                          A record read without error gives an error result
-\                           ``read_error_record``                         A record arrives with a read error
-``dmsn_release_checker``    ``report_cap_overflow``                       A report lists 16 matches and sets overflow
-\                           ``first_match_overflow``                      A report lists one match and sets overflow
-\                           ``report_gap``                                A report sets the gap flag
-\                           ``report_scan_error``                         A report sets the scan-error flag
-\                           ``report_oversize``                           A report sets the oversize flag
-\                           ``output_backpressure``                       ``m_axis_tvalid`` is high with ``m_axis_tready`` low
-``dmsn_axi_read_checker``   ``fill_read_error``                           A record fill beat returns an error response
-\                           ``ring_read_error``                           A ring read beat returns an error response
-\                           ``fill_passed_over``                          A waiting fill is passed over for a ring read
-\                           ``ring_passed_over``                          A waiting ring read is passed over for a fill
-\                           ``base_write_in_flight``                      A table base write lands while a fill request waits
-                                                                          between its two address stages
-``dmsn_command_cover``      ``done_nop``                                  A NOP completes
-\                           ``done_add_home_row``                         An ADD without the new row flag completes
-\                           ``done_add_new_row``                          An ADD with a new extension row completes
-\                           ``done_delete``                               A DELETE completes
-\                           ``done_unlink_slot``                          An UNLINK of a slot completes
-\                           ``done_unlink_row``                           An UNLINK of an extension row completes
-\                           ``done_rebuild``                              A REBUILD completes
-\                           ``done_insert``                               An INSERT completes
-\                           ``done_swap``                                 A SWAP completes
-\                           ``done_commit``                               A descriptor with commit completes
-\                           ``failed_opcode`` ..                          STATUS.ERROR takes code 1 (OPCODE), 2 (HEAD), 3
-                            ``failed_parity``                             (GENERATION), 4 (RING_READ), 5 (FULL), 6 (NOT_FOUND),
-                                                                          7 (CLASS), 8 (REBUILD), 9 (FLAGS), 10 (ROW) or 11
-                                                                          (PARITY), one point each
-\                           ``restart_after_failure``                     ENGINE_RESTART is written while the engine is stopped
-\                           ``failed_row_in_use``                         STATUS.ERROR takes ROW for a new-row ADD on a row in use
-\                           ``failed_row_unlink_free``                    STATUS.ERROR takes ROW for a row unlink of a free row
-\                           ``key_flush_with_prefetch``                   A key flush drops descriptors from the prefetch buffer
-\                           ``key_flush_while_executing``                 A key flush arrives while a descriptor executes
-\                           ``done_rebuild_after_clear``                  A REBUILD completes after waiting for the spare's clear
-\                           ``done_rebuild_family_b``                     A REBUILD naming family B completes
-\                           ``done_add_rebuilding_class``                 An ADD to the class under rebuild completes
-\                           ``done_add_during_clear``                     An ADD completes while a background clear runs
-\                           ``failed_parity_add_new_row``                 An ADD with new row fails with PARITY
-\                           ``failed_parity_insert``                      An INSERT fails with PARITY
-\                           ``set_refused_after_passed``                  A set of an ADD passes and the next set is refused in
-                                                                          the following cycle
-``dmsn_regs_cover``         ``cause_scan_error``                          ..           Each interrupt cause is raised, one point each
-                            ``cause_parity_hard``
-\                           ``irq_raised``                                ``irq`` is high
-\                           ``write_slverr``                              A write is answered with SLVERR
-\                           ``read_slverr``                               A read is answered with SLVERR
-\                           ``key_write_refused``                         A key write is refused because its bank is in use
-\                           ``key_write_bank_a``                          A key write to bank A is accepted
-\                           ``key_write_bank_b``                          A key write to bank B is accepted
-\                           ``key_write_other_bank_in_use``               A key write is accepted while the other bank is in use
-\                           ``parity_log_overflow``                       A parity event arrives while PARITY_LOG is valid and
-                                                                          not cleared
-\                           ``parity_events_tie``                         Both units report a parity event in one cycle
-\                           ``parity_clear_meets_event``                  A parity event meets the clearing write of a valid
-                                                                          PARITY_LOG
-\                           ``scrub_turned_off``                          A CTRL write clears SCRUB_ENABLE
-``dmsn_hash_checker``       ``family_b_probe``                            A valid beat has a class on family B
-\                           ``mixed_families``                            A valid beat uses both families
-\                           ``all_family_b``                              A valid beat has every class on family B
-``dmsn_bloom_checker``      ``set_during_clear``                          A set is accepted while a background clear runs
-\                           ``family_to_b``                               A filter's family changes to B
-\                           ``clear_completed``                           A clear other than the reset sweep completes
-\                           ``family_b_probe``                            A beat probes a family-B filter
-\                           ``probe_forced_hit``                          A probe reads a failing word whose probed bit is
-                                                                          clear
-\                           ``probe_failed_while_written``                A probe read fails in a segment written in that cycle
-\                           ``repair_from_shadow_a``                      A repair writes a segment from shadow A
-\                           ``repair_from_shadow_b``                      A repair writes a segment from shadow B
-\                           ``hard_both_shadows``                         A repair finds both shadows of a segment failing
-\                           ``hard_after_repair``                         A segment fails again in the visit after its repair
-\                           ``set_failed``                                A set is reported failed
-\                           ``repair_and_set_same_word``                  A set and a repair of one word are taken in
-                                                                          consecutive cycles
-\                           ``scrub_waits_for_clear``                     The scrub waits at its word for a background clear
-\                           ``scrub_pass_completed``                      A filter scrub pass completes
-``dmsn_top_checker``        ``rebuild_under_traffic``                     A REBUILD runs with a beat in the front pipeline or a
-                                                                          packet in progress
-\                           ``insert_under_traffic``                      An INSERT runs likewise
-\                           ``swap_under_traffic``                        A SWAP runs likewise
-\                           ``swap_waits_for_packet``                     A SWAP waits while a packet in progress holds the old map
-\                           ``delete_during_fill``                        A DELETE turns a fill stale
-\                           ``key_write_under_traffic``                   A key write is accepted with a beat in the front pipeline
-                                                                          or a packet in progress
-\                           ``reset_under_traffic``                       ``rst_n`` falls with a packet in progress or output
-                                                                          pending
-\                           ``reset_during_rebuild``                      ``rst_n`` falls during a rebuild with a packet in
-                                                                          progress
-\                           ``set_refused_under_traffic``                 A set is refused with a beat in the front pipeline or
-                                                                          a packet in progress
-\                           ``parity_events_in_one_cycle``                The filter and the cache report a parity event in one
-                                                                          cycle
-\                           ``filter_event_under_traffic``                The filter reports a parity event with a beat in the
-                                                                          front pipeline or a packet in progress
-\                           ``cache_event_during_fill``                   The cache reports a parity event while a fill is
-                                                                          outstanding
-\                           ``scrub_off_under_traffic``                   SCRUB_ENABLE is clear after the sweep with a beat in
-                                                                          the front pipeline or a packet in progress
-``dmsn_reassembly_checker`` ``cover_reassembly_hold``                     A hold creates a hole entry
-\                           ``cover_reassembly_append``                   A hold appends to a holding entry
-\                           ``cover_reassembly_join``                     A segment joins a releasing entry
-\                           ``cover_reassembly_refuse_join``              A refused segment starts a flush and joins it
-\                           ``cover_reassembly_fill_release``             An entry is released after a filled hole
-\                           ``cover_reassembly_flush_release``            An entry is released as a flush
-\                           ``cover_reassembly_timeout_flush``            The age scan flushes an entry
-\                           ``cover_reassembly_flush_all``                Turning reassembly off flushes a holding entry
-\                           ``cover_reassembly_line_boundary``            Released beats cross a line with no bubble
-\                           ``cover_reassembly_segment_boundary``         Released beats cross a segment with no bubble
-\                           ``cover_reassembly_admission_limit``          A hold is refused at the admission level
-\                           ``cover_reassembly_join_at_limit``            A join takes the reserve
-\                           ``cover_reassembly_descriptors_exhausted``    Every descriptor is in use
-\                           ``cover_reassembly_entries_exhausted``        Every hole entry is in use
-``dmsn_ingress_checker``    ``cover_ingress_hold_new``                    A segment is held for a flow that holds nothing
-\                           ``cover_ingress_hold_append``                 A contiguous segment is held behind others
-\                           ``cover_ingress_join``                        A segment joins a release
-\                           ``cover_ingress_refuse_join``                 A refused segment starts a flush of its flow
-\                           ``cover_ingress_off_join``                    A segment of a holding flow joins after reassembly is off
-\                           ``cover_ingress_refused_no_entry``            A hold is refused for want of a hole entry
-\                           ``cover_ingress_refused_no_room``             A contiguous hold is refused for room
-\                           ``cover_ingress_behind_unchanged``            A segment behind leaves the context unchanged
-\                           ``cover_ingress_behind_restart``              A segment behind restarts the context at its end
-\                           ``cover_ingress_zero_bytes``                  A zero-byte segment leaves the context unchanged
-\                           ``cover_ingress_fill_request``                A scanned segment fills its flow's hole
-\                           ``cover_ingress_flush_request``               A scanned segment passes its flow's hole
-\                           ``cover_ingress_released_accepted``           A released first beat is accepted
-\                           ``cover_ingress_input_waiting_for_release``   ``tvalid`` is high while a release is pending
-\                           ``input_waits_for_decision``                  ``tvalid`` is high while a holding flow's segment awaits its decision
-``dmsn_top_checker``        ``cover_top_held_report``                     A report with the held flag leaves
-\                           ``cover_top_release_ahead_of_input``          A released packet is scanned while input waits
-``dmsn_regs_checker``       ``reassembly_turned_off``                     A CTRL write clears REASSEMBLY
-``dmsn_collector_checker``  ``police_exceed_by_one``                      A charged beat's hits exceed its level by one
-\                           ``police_drop_whole_beat``                    A charged beat drops every hit
-\                           ``police_refill_across_beats``                A queued beat carries the refill of an unqueued beat
-\                           ``police_group_forward``                      A packet takes the level of the packet before it, of
-                                                                          its group
-\                           ``police_fresh_start``                        A fresh packet starts at its burst
-\                           ``police_failing_beat``                       A charged beat with the failing mark keeps its hits
-\                           ``police_skip_beat``                          A load skips a charged beat with no budget
-\                           ``police_skip_at_packet_end``                 A skip is taken as the packet before it ends
-``dmsn_bloom_checker``      ``beat_failing_to_collector``                 A beat reaches the collector with the failing mark
-``dmsn_ingress_checker``    ``cover_dropped_packet``                      A packet with an empty mask is accepted
-\                           ``cover_open_packet``                         A packet with no enabled group in its mask is accepted
-\                           ``cover_fresh_packet``                        A charged packet takes a fresh group
-\                           ``cover_charged_after_fresh``                 A charged packet starts from its group's stored level
-``dmsn_release_checker``    ``report_policed_flag``                       A report header carries the policed bit
-``dmsn_top_checker``        ``cover_top_policed_report``                  A report with the POLICED flag leaves
-=========================== ============================================= =======================================================
+================================ ============================================= ============================================================
+Checker                          Cover point                                   Hit when
+================================ ============================================= ============================================================
+``dmsn_ingress_checker``         ``sequence_gap``                              A packet counts in SEQUENCE_GAPS
+\                                ``oversize_cut``                              A packet counts in OVERSIZE_PACKETS
+\                                ``carried_bytes``                             A first beat carries bytes of its flow
+\                                ``carried_bytes_full``                        A first beat carries 63 bytes
+\                                ``empty_packet``                              A first beat is the last and has no byte
+\                                ``fault_keep_before_last``                    A beat before the last has a ``tkeep`` bit clear
+\                                ``fault_keep_hole``                           A last beat has a hole in ``tkeep``
+\                                ``fault_sideband_changed``                    A later beat's flow, seq, stream or groups differ
+\                                ``fault_eos``                                 ``eos`` differs from ``tlast``
+\                                ``fault_flow_range``                          A stream packet names a flow out of range
+\                                ``collector_backpressure``                    ``tvalid`` is high with no collector credit left
+\                                ``tags_exhausted``                            A first beat waits with no free tag
+\                                ``history_full``                              A first beat waits with fewer than two free lines
+\                                ``rate_match_hold``                           A first beat waits while unpaid charges exceed the allowance
+\                                ``rate_match_lowered``                        The collector lowers a charge
+\                                ``rate_match_settled``                        Release settles a charge
+\                                ``rate_match_settle_meets_lower``             A lowering and a settlement in one cycle
+\                                ``cover_ingress_fill_request``                A scanned segment fills its flow's hole
+\                                ``cover_ingress_flush_request``               A scanned segment passes its flow's hole
+\                                ``cover_ingress_released_accepted``           A released first beat is accepted
+\                                ``cover_ingress_input_waiting_for_release``   ``tvalid`` is high while a release is pending
+\                                ``input_waits_for_decision``                  ``tvalid`` is high while a holding flow's segment awaits its
+                                                                               decision
+``dmsn_ingress_hold_checker``    ``cover_ingress_hold_new``                    A segment is held for a flow that holds nothing
+\                                ``cover_ingress_hold_append``                 A contiguous segment is held behind others
+\                                ``cover_ingress_join``                        A segment joins a release
+\                                ``cover_ingress_refuse_join``                 A refused segment starts a flush of its flow
+\                                ``cover_ingress_off_join``                    A segment of a holding flow joins after reassembly is off
+\                                ``cover_ingress_refused_no_entry``            A hold is refused for want of a hole entry
+\                                ``cover_ingress_refused_no_room``             A contiguous hold is refused for room
+``dmsn_ingress_context_checker`` ``cover_ingress_behind_unchanged``            A segment behind leaves the context unchanged
+\                                ``cover_ingress_behind_restart``              A segment behind restarts the context at its end
+\                                ``cover_ingress_zero_bytes``                  A zero-byte segment leaves the context unchanged
+``dmsn_ingress_police_checker``  ``cover_dropped_packet``                      A packet with an empty mask is accepted
+\                                ``cover_open_packet``                         A packet with no enabled group in its mask is accepted
+\                                ``cover_fresh_packet``                        A charged packet takes a fresh group
+\                                ``cover_charged_after_fresh``                 A charged packet starts from its group's stored level
+``dmsn_ingress_rate_checker``    ``rate_match_within_allowance``               A last beat is accepted with unpaid charges at the allowance
+``dmsn_rate_match_checker``      ``lowered_at_head``                           A lowering reaches the oldest unpaid charge
+\                                ``lowered_after_paid``                        A lowering finds its charge repaid
+\                                ``settled_at_head``                           A settlement reaches the oldest unpaid charge
+\                                ``settled_after_paid``                        A settlement finds its charge repaid
+\                                ``two_pending``                               Two charges wait for stage 3
+\                                ``pending_repaid``                            A charge leaves stage 3 partly repaid
+\                                ``accept_with_unpaid``                        A last beat is accepted with charges unpaid
+\                                ``accept_in_miss_allowance``                  A last beat is accepted during a fill with unpaid charges
+                                                                               past the output allowance
+``dmsn_collector_checker``       ``reorder_full``                              Every reorder slot is held
+\                                ``tracker_backpressure``                      A candidate waits on the tracker
+\                                ``end_mark``                                  A bare end mark is sent
+\                                ``police_exceed_by_one``                      A charged beat's hits exceed its level by one
+\                                ``police_drop_whole_beat``                    A charged beat drops every hit
+\                                ``police_refill_across_beats``                A queued beat carries the refill of an unqueued beat
+\                                ``police_group_forward``                      A packet takes the level of the packet before it, of its
+                                                                               group
+\                                ``police_fresh_start``                        A fresh packet starts at its burst
+\                                ``police_failing_beat``                       A charged beat with the failing mark keeps its hits
+\                                ``police_skip_beat``                          A load skips a charged beat with no budget
+\                                ``police_skip_at_packet_end``                 A skip is taken as the packet before it ends
+``dmsn_tracker_checker``         ``tracker_full``                              A candidate waits with every tracker entry in use
+\                                ``extension_walk``                            A candidate goes on to an extension row
+\                                ``chain_limit_error``                         A candidate reaches CHAIN_LIMIT with rows left
+\                                ``case_pair_fetched``                         A row has agreeing case-sensitive and case-insensitive slots
+                                                                               for one candidate
+\                                ``two_lane_lookup``                           Two lookups of one candidate are taken together
+\                                ``match_drain``                               Release drains IDs beyond the first two
+\                                ``row_write_meets_lookup``                    A bucket row write meets a waiting candidate
+``dmsn_cache_checker``           ``reset_during_retry``                        ``rst_n`` falls between a failing hit and the replay of its
+                                                                               retried lookup
+``dmsn_cache_fill_checker``      ``miss_merged``                               A lane 0 miss joins a fill already out
+\                                ``invalidate_waited_line``                    An invalidation turns a fill stale before it returns
+\                                ``invalidate_returned_fill``                  An invalidation turns a returned fill stale before it is
+                                                                               installed
+\                                ``fill_table_full``                           No fill entry is free
+\                                ``wait_pool_full``                            No entry of the waiting pool is free
+\                                ``fill_error_waits``                          A fill holds an error response
+\                                ``park_on_full_table``                        A lookup parks while its channel has no fill entry free
+\                                ``park_list_full``                            A channel's wait list holds ``CHANNEL_WAITS`` lookups
+\                                ``two_parked_in_one_cycle``                   Both lanes park on one channel's wait list in one cycle
+\                                ``reentry_taken``                             A parked lookup re-enters from its channel's wait list
+\                                ``reentry_hits``                              A lookup re-entering from a wait list hits
+\                                ``reentry_merges``                            A lookup re-entering from a wait list merges onto a fill
+\                                ``reentry_allocates``                         A lookup re-entering from a wait list allocates a fill entry
+\                                ``merge_at_install_start``                    A lookup merges onto a fill in the cycle its install starts
+\                                ``invalidation_at_install_start``             An invalidation marks a fill stale in the cycle its install
+                                                                               starts
+\                                ``both_channels_complete``                    Fills of both channels return their last beat in one cycle
+``dmsn_cache_parity_checker``    ``tag_failure_on_lookup``                     A lookup lane finds a tag entry of its set failing
+\                                ``data_failure_retried_from_fill``            A retried lookup that missed reaches the comparator without
+                                                                               error
+\                                ``data_failure_twice``                        A retried lookup hits failing data again
+\                                ``scrub_tag_failure``                         The scrub finds a tag entry failing
+\                                ``scrub_data_failure``                        The scrub finds a data word failing
+\                                ``scrub_meets_command_invalidation``          A scrub invalidation and a command invalidation of one
+                                                                               record are in the tag stage in consecutive cycles
+\                                ``lookup_visits_scrub_line``                  A lookup hits the line at the scrub pointer
+\                                ``retry_waits_for_fill``                      A parity invalidation is taken with no fill entry free
+\                                ``repairs_queued``                            Three or more parity repairs wait in the queue
+\                                ``scrub_pass_done``                           A cache scrub pass completes
+\                                ``way_retired``                               A failing data check retires a suspect way
+``dmsn_fifo_dual_checker``       ``two_pushes``                                A dual-push FIFO takes two pushes in one cycle
+``dmsn_compare_checker``         ``match_in_carried_bytes``                    A match starts in the carried bytes
+\                                ``match_from_earlier_beat``                   A match starts in an earlier beat of the packet
+\                                ``nocase_match``                              A case-insensitive record matches
+\                                ``malformed_record``                          A record read without error gives an error result
+\                                ``read_error_record``                         A record arrives with a read error
+``dmsn_release_checker``         ``report_cap_overflow``                       A report lists 16 matches and sets overflow
+\                                ``first_match_overflow``                      A report lists one match and sets overflow
+\                                ``report_gap``                                A report sets the gap flag
+\                                ``report_scan_error``                         A report sets the scan-error flag
+\                                ``report_oversize``                           A report sets the oversize flag
+\                                ``report_policed_flag``                       A report header carries the policed bit
+\                                ``output_backpressure``                       ``m_axis_tvalid`` is high with ``m_axis_tready`` low
+``dmsn_axi_read_checker``        ``fill_read_error``                           A record fill beat returns an error response
+\                                ``ring_read_error``                           A ring read beat returns an error response
+\                                ``fill_passed_over``                          A waiting fill is passed over for a ring read
+\                                ``ring_passed_over``                          A waiting ring read is passed over for a fill
+\                                ``base_write_in_flight``                      A table base write lands while a fill request waits between
+                                                                               its two address stages
+``dmsn_command_cover``           ``done_nop``                                  A NOP completes
+\                                ``done_add_home_row``                         An ADD without the new row flag completes
+\                                ``done_add_new_row``                          An ADD with a new extension row completes
+\                                ``done_delete``                               A DELETE completes
+\                                ``done_unlink_slot``                          An UNLINK of a slot completes
+\                                ``done_unlink_row``                           An UNLINK of an extension row completes
+\                                ``done_rebuild``                              A REBUILD completes
+\                                ``done_insert``                               An INSERT completes
+\                                ``done_swap``                                 A SWAP completes
+\                                ``done_commit``                               A descriptor with commit completes
+\                                ``failed_opcode``                             STATUS.ERROR takes code 1 (OPCODE)
+\                                ``failed_head``                               STATUS.ERROR takes code 2 (HEAD)
+\                                ``failed_generation``                         STATUS.ERROR takes code 3 (GENERATION)
+\                                ``failed_ring_read``                          STATUS.ERROR takes code 4 (RING_READ)
+\                                ``failed_full``                               STATUS.ERROR takes code 5 (FULL)
+\                                ``failed_not_found``                          STATUS.ERROR takes code 6 (NOT_FOUND)
+\                                ``failed_class``                              STATUS.ERROR takes code 7 (CLASS)
+\                                ``failed_rebuild``                            STATUS.ERROR takes code 8 (REBUILD)
+\                                ``failed_flags``                              STATUS.ERROR takes code 9 (FLAGS)
+\                                ``failed_row``                                STATUS.ERROR takes code 10 (ROW)
+\                                ``failed_parity``                             STATUS.ERROR takes code 11 (PARITY)
+\                                ``restart_after_failure``                     ENGINE_RESTART is written while the engine is stopped
+\                                ``failed_row_in_use``                         STATUS.ERROR takes ROW for a new-row ADD on a row in use
+\                                ``failed_row_unlink_free``                    STATUS.ERROR takes ROW for a row unlink of a free row
+\                                ``key_flush_with_prefetch``                   A key flush drops descriptors from the prefetch buffer
+\                                ``key_flush_while_executing``                 A key flush arrives while a descriptor executes
+\                                ``done_rebuild_after_clear``                  A REBUILD completes after waiting for the spare's clear
+\                                ``done_rebuild_family_b``                     A REBUILD naming family B completes
+\                                ``done_add_rebuilding_class``                 An ADD to the class under rebuild completes
+\                                ``done_add_during_clear``                     An ADD completes while a background clear runs
+\                                ``failed_parity_add_new_row``                 An ADD with new row fails with PARITY
+\                                ``failed_parity_insert``                      An INSERT fails with PARITY
+\                                ``set_refused_after_passed``                  A set of an ADD passes and the next set is refused in the
+                                                                               following cycle
+``dmsn_regs_cover``              ``write_slverr``                              A write is answered with SLVERR
+\                                ``read_slverr``                               A read is answered with SLVERR
+\                                ``reassembly_turned_off``                     A CTRL write clears REASSEMBLY
+\                                ``parity_log_overflow``                       A parity event arrives while PARITY_LOG is valid and not
+                                                                               cleared
+\                                ``parity_events_tie``                         Both units report a parity event in one cycle
+\                                ``parity_clear_meets_event``                  A parity event meets the clearing write of a valid
+                                                                               PARITY_LOG
+\                                ``scrub_turned_off``                          A CTRL write clears SCRUB_ENABLE
+``dmsn_regs_interrupts_cover``   ``cause_scan_error``                          The SCAN_ERROR cause is raised
+\                                ``cause_descriptor_failed``                   The DESCRIPTOR_FAILED cause is raised
+\                                ``cause_drain_reached``                       OLDEST_GEN has reached DRAIN_GEN
+\                                ``cause_protocol_fault``                      The PROTOCOL_FAULT cause is raised
+\                                ``cause_dram_error``                          The DRAM_ERROR cause is raised
+\                                ``cause_parity_corrected``                    The PARITY_CORRECTED cause is raised
+\                                ``cause_parity_hard``                         The PARITY_HARD cause is raised
+\                                ``irq_raised``                                ``irq`` is high
+``dmsn_regs_keys_cover``         ``key_write_refused``                         A key write is refused because its bank is in use
+\                                ``key_write_bank_a``                          A key write to bank A is accepted
+\                                ``key_write_bank_b``                          A key write to bank B is accepted
+\                                ``key_write_other_bank_in_use``               A key write is accepted while the other bank is in use
+``dmsn_hash_checker``            ``family_b_probe``                            A valid beat has a class on family B
+\                                ``mixed_families``                            A valid beat uses both families
+\                                ``all_family_b``                              A valid beat has every class on family B
+``dmsn_bloom_write_checker``     ``set_during_clear``                          A set is accepted while a background clear runs
+\                                ``family_to_b``                               A filter's family changes to B
+\                                ``clear_completed``                           A clear other than the reset sweep completes
+``dmsn_bloom_probe_checker``     ``family_b_probe``                            A beat probes a family-B filter
+\                                ``probe_forced_hit``                          A probe reads a failing word whose probed bit is clear
+\                                ``probe_failed_while_written``                A probe read fails in a segment written in that cycle
+\                                ``beat_failing_to_collector``                 A beat reaches the collector with the failing mark
+``dmsn_bloom_scrub_checker``     ``scrub_waits_for_clear``                     The scrub waits at its word for a background clear
+\                                ``scrub_pass_completed``                      A filter scrub pass completes
+``dmsn_bloom_parity_checker``    ``repair_from_shadow_a``                      A repair writes a segment from shadow A
+\                                ``repair_from_shadow_b``                      A repair writes a segment from shadow B
+\                                ``hard_both_shadows``                         A repair finds both shadows of a segment failing
+\                                ``hard_after_repair``                         A segment fails again in the visit after its repair
+\                                ``hard_after_checked_repair``                 A segment is reported hard after a check of its repaired
+                                                                               word failed
+\                                ``set_failed``                                A set is reported failed
+\                                ``repair_and_set_same_word``                  A set and a repair of one word are taken in consecutive
+                                                                               cycles
+\                                ``set_hard_logged_once``                      A set that finds both shadows failed is logged ON_SET
+\                                ``repair_hard_logged_here``                   A repair that finds both shadows failed is logged HARD at
+                                                                               its segment and word
+\                                ``again_hard_logged_here``                    A segment failing again after its repair is logged HARD at
+                                                                               its segment and word
+\                                ``filter_hard_step``                          FILTER_HARD counts the hard errors of one cycle
+\                                ``reset_during_repair``                       ``rst_n`` falls while a filter repair is under way
+\                                ``reset_during_repair_write``                 ``rst_n`` falls with a repair write in the pipeline
+``dmsn_top_checker``             ``rebuild_under_traffic``                     A REBUILD runs with a beat in the front pipeline or a packet
+                                                                               in progress
+\                                ``insert_under_traffic``                      An INSERT runs likewise
+\                                ``swap_under_traffic``                        A SWAP runs likewise
+\                                ``swap_waits_for_packet``                     A SWAP waits while a packet in progress holds the old map
+\                                ``delete_during_fill``                        A DELETE turns a fill stale
+\                                ``key_write_under_traffic``                   A key write is accepted with a beat in the front pipeline or
+                                                                               a packet in progress
+\                                ``reset_under_traffic``                       ``rst_n`` falls with a packet in progress or output pending
+\                                ``reset_during_rebuild``                      ``rst_n`` falls during a rebuild with a packet in progress
+\                                ``set_refused_under_traffic``                 A set is refused with a beat in the front pipeline or a
+                                                                               packet in progress
+\                                ``parity_events_in_one_cycle``                The filter and the cache report a parity event in one cycle
+\                                ``filter_event_under_traffic``                The filter reports a parity event with a beat in the front
+                                                                               pipeline or a packet in progress
+\                                ``cache_event_during_fill``                   The cache reports a parity event while a fill is outstanding
+\                                ``scrub_off_under_traffic``                   SCRUB_ENABLE is clear after the sweep with a beat in the
+                                                                               front pipeline or a packet in progress
+\                                ``cover_top_held_report``                     A report with the held flag leaves
+\                                ``cover_top_release_ahead_of_input``          A released packet is scanned while input waits
+\                                ``cover_top_policed_report``                  A report with the POLICED flag leaves
+``dmsn_reassembly_checker``      ``cover_reassembly_hold``                     A hold creates a hole entry
+\                                ``cover_reassembly_append``                   A hold appends to a holding entry
+\                                ``cover_reassembly_join``                     A segment joins a releasing entry
+\                                ``cover_reassembly_refuse_join``              A refused segment starts a flush and joins it
+\                                ``cover_reassembly_fill_release``             An entry is released after a filled hole
+\                                ``cover_reassembly_flush_release``            An entry is released as a flush
+\                                ``cover_reassembly_timeout_flush``            The age scan flushes an entry
+\                                ``cover_reassembly_flush_all``                Turning reassembly off flushes a holding entry
+\                                ``cover_reassembly_line_boundary``            Released beats cross a line with no bubble
+\                                ``cover_reassembly_segment_boundary``         Released beats cross a segment with no bubble
+\                                ``cover_reassembly_admission_limit``          A hold is refused at the admission level
+\                                ``cover_reassembly_join_at_limit``            A join takes the reserve
+\                                ``cover_reassembly_descriptors_exhausted``    Every descriptor is in use
+\                                ``cover_reassembly_entries_exhausted``        Every hole entry is in use
+================================ ============================================= ============================================================
 
 Directed Cover Points
 =====================
