@@ -41,8 +41,10 @@ leaves its inputs unused, and ``dmsn_top_small`` ties those inputs to 0.
 Units
 =====
 
-The table gives each unit's module and storage. Every unit sits in its own
-file and carries its assertions in a bound checker (``rtl/checkers``).
+The table gives each unit's module and storage. A unit's top module sits in
+its own file with its submodules beside it, and its assertions sit in one
+or more bound checkers (``rtl/checkers``), each bound to the module whose
+signals it checks.
 
 =============== ==================== =========================================================
 Unit            Module               Storage
@@ -82,6 +84,97 @@ lookup lanes compare all four ways of their set in the cycle of the lookup,
 and a macro gives one registered read a cycle. The large build's 8,192 tag
 bits are the largest memory built from flops, and synthesis is allowed
 exactly that size.
+
+Unit Modules
+------------
+
+The record cache, ingress and the register block are built from the submodules
+and packages that the table lists.
+
+========= ======================== ===========================================================
+Unit      Module                   Contents
+========= ======================== ===========================================================
+Cache     ``dmsn_cache``           Tag store with the S1 compare and parity check, sweep after
+                                   reset, data RAM
+\         ``dmsn_cache_arbiter``   S0 arbitration with the room checks for parking and
+                                   retries, S1 stage registers
+\         ``dmsn_cache_misses``    Miss allocation and parking, fill tables and wait lists of
+                                   each channel, waiting pool, completion queue, install of
+                                   replayed fills
+\         ``dmsn_cache_answer``    Check of the data read from the RAM, S2, result lanes
+\         ``dmsn_cache_fills``     Fill table, requests and landing buffer of one channel
+\         ``dmsn_cache_waits``     Waiting lookups of each fill, replay walk
+\         ``dmsn_cache_scrub``     Background parity scrub
+\         ``dmsn_cache_health``    Suspect and retired ways
+\         ``dmsn_cache_repair``    Repair queue of parity invalidations and lookup retries
+\         ``dmsn_cache_report``    Counters, causes and parity log
+\         ``dmsn_cache_pkg``       Widths, types and placement functions (package)
+Ingress   ``dmsn_ingress``         S0 arbiter with its credit, line and tag reservations,
+                                   pipeline registers of S2 to S4, tag and line assignment,
+                                   counters
+\         ``dmsn_ingress_capture`` S1 register of the accepted beat, byte count, protocol
+                                   faults, hole lookup
+\         ``dmsn_ingress_hold``    S3 hold decision, requests to the reassembly buffer
+\         ``dmsn_ingress_output``  S4 window beat, history writes, release request
+\         ``dmsn_flow_context``    Flow context RAM, forwarding, class and tail update
+\         ``dmsn_rate_match``      Report charges against the output allowance
+\         ``dmsn_ingress_police``  Per-packet policing, refill and fresh groups
+\         ``dmsn_ingress_pkg``     Beat record passed between the stages (package)
+Registers ``dmsn_regs``            AXI4-Lite port with its write and read channels, address
+                                   decode and response codes, read mux, parity log, registered
+                                   reassembly and retired-way status
+\         ``dmsn_regs_config``     Configuration registers and their byte-merged writes
+\         ``dmsn_regs_interrupts`` Interrupt status, drain compare, ``irq``
+\         ``dmsn_regs_keys``       Key banks, refusal of writes to a bank in use
+\         ``dmsn_regs_counters``   Event counters and their snapshot
+\         ``dmsn_regs_police``     Policing enable, rate and burst registers
+\         ``dmsn_regs_pkg``        Register map and byte merge (package)
+========= ======================== ===========================================================
+
+The record cache's top module ``dmsn_cache`` connects three stage submodules
+around its tag store and data RAM. ``dmsn_cache_arbiter`` arbitrates S0 and
+registers S1, ``dmsn_cache_misses`` takes the lanes that miss in S1 and
+returns the replayed fills for install, and ``dmsn_cache_answer`` checks the
+data read from the RAM and drives S2 and the result lanes. The scrub, the way
+health, the repair queue and the counters are submodules of ``dmsn_cache``,
+and the fill table and waiting lookups of each channel are submodules of
+``dmsn_cache_misses``. The package ``dmsn_cache_pkg`` gives all of them the
+cache's widths, types and placement functions. The handshakes, output lanes
+and lookup conservation are checked by ``dmsn_cache_checker`` and the parity,
+scrub and repairs by ``dmsn_cache_parity_checker``, both bound to
+``dmsn_cache``. The fills, wait lists and completions are checked by
+``dmsn_cache_fill_checker``, bound to ``dmsn_cache_misses``.
+
+The ingress top module ``dmsn_ingress`` keeps the S0 arbiter and the registers
+between the stages, and gives S1, S3 and S4 a submodule each
+(``dmsn_ingress_capture``, ``dmsn_ingress_hold`` and ``dmsn_ingress_output``).
+The beat record passed between the stages is declared in the package
+``dmsn_ingress_pkg``. ``dmsn_ingress_checker``,
+``dmsn_ingress_police_checker`` and ``dmsn_ingress_hold_checker`` are bound to
+``dmsn_ingress``, ``dmsn_ingress_context_checker`` to ``dmsn_flow_context``,
+and ``dmsn_ingress_rate_checker`` to ``dmsn_rate_match`` beside
+``dmsn_rate_match_checker``.
+
+The register block's top module ``dmsn_regs`` keeps the AXI4-Lite port and the
+read mux, and the configuration, interrupt, key, counter and policing
+registers sit in submodules. The register map and the byte merge are shared
+through the package ``dmsn_regs_pkg``. ``dmsn_regs_checker``,
+``dmsn_regs_reassembly_checker``, ``dmsn_regs_parity_checker``,
+``dmsn_regs_police_checker`` and ``dmsn_regs_cover`` are bound to
+``dmsn_regs``. ``dmsn_regs_interrupts_checker`` and
+``dmsn_regs_interrupts_cover`` are bound to ``dmsn_regs_interrupts``, and
+``dmsn_regs_keys_checker`` and ``dmsn_regs_keys_cover`` to ``dmsn_regs_keys``.
+
+The Bloom array has four bound checkers, one for each feature.
+``dmsn_bloom_write_checker`` is bound to the filter write path
+(``dmsn_bloom_write``) and checks the write port, the background clear, the
+family and holds-bits flags and the write sources.
+``dmsn_bloom_probe_checker``, ``dmsn_bloom_scrub_checker`` and
+``dmsn_bloom_parity_checker`` are bound to ``dmsn_bloom`` and check, in that
+order, the probes and the beat's fail flag, the visits of the scrub pointer,
+and the sets, repairs and parity errors. The command engine's cover points are
+in ``dmsn_command_cover``, in a file of its own beside
+``dmsn_command_checker``.
 
 Unit Interfaces
 ===============
@@ -214,7 +307,7 @@ change in the cycle after a key write is accepted. The Bloom array keeps a
 family bit and a holds-bits flag per physical filter (``bloom_family``,
 ``bloom_holds``). The hash unit reads both and the beat's map, and reports
 the family it used per class (``hash_bloom_family``) to the Bloom array's
-checker.
+probe checker.
 
 A key write is decided in one cycle. The register block refuses it when
 its bank is in use, which it derives from the family and holds-bits flags
