@@ -339,21 +339,27 @@ macros.
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 Build  Cells     Area (um2) Flops   fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32 Slack    Make target
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
-large  1,358,897 194,399    190,436 2,393             2,448              0               +87 ps   ``make synth``
-small  514,523   75,376     85,901  1,226             720                0               +11 ps   ``make synth``
-layout 341,667   53,142     89,706  62                0                  0               +3 ps    ``make synth-layout`` (run by
+large  1,354,170 194,292    190,436 2,393             2,448              0               +9 ps    ``make synth``
+small  514,162   75,354     85,895  1,226             720                0               +2 ps    ``make synth``
+layout 341,415   53,123     89,706  62                0                  0               +20 ps   ``make synth-layout`` (run by
                                                                                                   ``make pnr``)
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 
-The target is a slack of at least 0 ps. The worst paths of both full-size
-builds lie in the candidate collector, through the policing level into the
-emit path and the load of the next head beat. Policing added 12,500 flops
-(+7.0%) and 7,650 um2 of standard cells (+4.1%) to the large build over
-release 1.5, and 7,780 flops (+10.0%) and 4,610 um2 (+6.5%) to the small
-build. The growth is the policing sideband that every beat carries from
-ingress to the collector, the flop copy of each queued beat's policing
-fields in the collector, the 16 group levels, the policing registers and a
-policed bit per packet tag.
+The target is a slack of at least 0 ps. The worst path of the large build
+runs in the record cache, from the s1 lookup register of the arbitration
+stage to a link of the waiting pool. The worst path of the small build runs
+in the Bloom array, from the stage 3 valid register, which drives about 150
+loads, into the parity event register. ``make synth`` took 8 min 46 s for
+both builds on four threads, beside other runs on the same 8 cores. Policing
+added 12,500 flops (+7.0%) and 7,650 um2 of standard cells (+4.1%) to the
+large build over release 1.5, and 7,780 flops (+10.0%) and 4,610 um2 (+6.5%)
+to the small build. The growth is the policing sideband that every beat
+carries from ingress to the collector, the flop copy of each queued beat's
+policing fields in the collector, the 16 group levels, the policing
+registers and a policed bit per packet tag. The split of the record cache,
+ingress and the register block added no register. Synthesis of the small
+build keeps 6 flops fewer than it kept from the unsplit sources (85,901),
+and the split proofs (section Split Equivalence) find the units unchanged.
 
 Layout
 ======
@@ -371,23 +377,45 @@ call on the final sources.
 ======================================== ================== ========================== ====================================
 Figure                                   Target             Measured                   Make target
 ======================================== ================== ========================== ====================================
-Standard cells                           none set           465,543                    ``make pnr``
+Standard cells                           none set           466,068                    ``make pnr``
 Macros                                   none set           62                         ``make pnr``
-Area with macros                         none set           78,898 um2                 ``make pnr``
-Nets routed                              every net          479,052                    ``make pnr``
+Area with macros                         none set           78,988 um2                 ``make pnr``
+Nets routed                              every net          479,577                    ``make pnr``
 Nets left open                           0                  0                          ``make pnr``
 Router DRC violations                    0                  0                          ``make pnr``
-Worst setup slack at 400 MHz, WC / BC    >= 0               285.5 / 893.1 ps           ``make pnr``
-Worst hold slack, WC / BC                >= 0               17.4 / 10.5 ps             ``make pnr``
+Worst setup slack at 400 MHz, WC / BC    >= 0               285.5 / 905.7 ps           ``make pnr``
+Worst hold slack, WC / BC                >= 0               17.4 / 12.5 ps             ``make pnr``
 Worst reset recovery slack, WC / BC      >= 0               906.6 / 1485.2 ps          ``make pnr``
 Worst reset removal slack, WC / BC       >= 0               28.7 / 25.9 ps             ``make pnr``
 Routed units proved equal to their RTL   every unit, exit 0 15 of 15                   ``make pnr``
 ======================================== ================== ========================== ====================================
 
 The worst setup slack lies in the collector at WC and in ingress at BC. The
-call took 22 minutes on 8 cores beside simulations. In the same call the
-gate-level checks ran on the synthesized netlist of the whole layout build.
-The table gives their results.
+call took 33 minutes on 8 cores beside simulations. The table gives the
+figures of each unit from the same call (``make pnr``, slack in ps).
+
+=========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
+Unit        Cells   Macros Area um2  Routed  Open DRC WC setup WC hold BC setup BC hold Equiv
+=========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
+window        1,041      0     119.4   1,172    0   0   1726.7    24.9   1872.1    31.4 pass
+axi_read      3,322      0     334.2   3,761    0   0    954.1    17.4   1347.3    25.4 pass
+axi_read1     3,124      0     319.6   3,485    0   0    975.0    19.9   1420.6    26.9 pass
+hash         12,098      0   1,580.2  12,808    0   0   1623.6    25.8   1830.4    23.0 pass
+collector    21,194      0   3,002.9  21,483    0   0    285.5    40.6   1192.6    25.9 pass
+reassembly   15,301     16   5,800.5  16,071    0   0    697.1    63.1   1554.8    12.5 pass
+regs         50,337      0   8,397.9  51,559    0   0    890.7    69.1   1556.5    30.5 pass
+command      20,461      0   2,690.3  21,418    0   0    832.1    48.4   1230.4    28.8 pass
+ingress      22,294      8   4,757.1  23,800    0   0    317.3    55.8    905.7    13.8 pass
+compare      24,913      0   3,214.2  27,043    0   0   1251.3    23.0   1390.3    24.1 pass
+release      20,935      0   3,011.7  21,302    0   0   1330.2    49.1   1668.5    25.4 pass
+tracker      28,628      4   4,729.2  29,208    0   0    871.7    60.4   1405.0    28.5 pass
+cache        59,997     26  14,269.5  62,215    0   0    802.8    38.9   1276.5    31.0 pass
+bloom        73,110      0  10,169.7  73,902    0   0   1098.2    60.2   1348.7    27.0 pass
+history     109,313      8  16,591.8 110,350    0   0    808.2    35.9   1470.8    28.2 pass
+=========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
+
+In the same call the gate-level checks ran on the synthesized netlist of the
+whole layout build. The table gives their results.
 
 ======================================== ================== ========================== ====================================
 Gate-level check                         Target             Measured                   Make target
@@ -424,9 +452,9 @@ The table gives the rows of the table.
 ==================================== ======== ================ ==================
 Rows                                 Target   Measured         Make target
 ==================================== ======== ================ ==================
-Rows in the table                    >= 30    92               ``make mutants``
-Killed                                        76               ``make mutants``
-Proved equivalent                             14               ``make mutants``
+Rows in the table                    >= 30    97               ``make mutants``
+Killed                                        80               ``make mutants``
+Proved equivalent                             15               ``make mutants``
 Waived                               <= 2     2                ``make mutants``
 ==================================== ======== ================ ==================
 
@@ -478,33 +506,35 @@ Reassembly buffer                      reached  9                               
 Models
 ------
 
-The Murphi models are run outside continuous integration. The two-channel
-model of the cache pipeline retries a lookup that waits for a free fill
-entry, as the RTL does. The table gives the states searched.
+The Murphi models run outside continuous integration. The two-channel model
+of the cache pipeline retries a lookup that waits for a free fill entry, as
+the RTL does. Every model was run on the final sources with ``make model``,
+two at a time on 8 cores beside other runs, in 5 min 47 s for the whole
+target. The table gives the states searched and the run time of each.
 
-============================================ ========= ============================================== ================
-Model run                                    Target    Result                                         Make target
-============================================ ========= ============================================== ================
-Update protocol                              no error  no error (5.2 million states), release 1.2     ``make model``
-                                                       run, not rerun for this release
-Key rotation                                 no error  no error (4.0 million states), release 1.2     ``make model``
-                                                       run, not rerun for this release
-Cache pipeline, one way                      no error  no error (41,468 states)                       ``make model``
-Cache pipeline, two ways                     no error  no error (59,859 states)                       ``make model``
-Cache pipeline, single-bit parity failures   no error  no error (63,134 states)                       ``make model``
-Two channels, safety with three records      no error  no error (453,797 states)                      ``make model``
-Two channels, liveness with record 0         no error  no error (88,666 states)                       ``make model``
-Two channels, liveness, a record a channel   no error  no error (145,916 states)                      ``make model``
-Two channels, stalled channel 0              no error  no error (177,332 states)                      ``make model``
-Reassembly hold pipeline, withhold 2         no error  no error (0.39 million states)                 ``make model``
-Reassembly hold pipeline, withhold 3         no error  no error (0.28 million states)                 ``make model``
-Reassembly hold pipeline, two hole entries   no error  no error (0.93 million states)                 ``make model``
-============================================ ========= ============================================== ================
+============================================ ========= ============================ ======== ================
+Model run                                    Target    Result                       Time     Make target
+============================================ ========= ============================ ======== ================
+Update protocol                              no error  no error, 5,222,985 states   87 s     ``make model``
+Key rotation                                 no error  no error, 4,030,480 states   103 s    ``make model``
+Cache pipeline, one way                      no error  no error, 41,468 states      15 s     ``make model``
+Cache pipeline, two ways                     no error  no error, 59,859 states      14 s     ``make model``
+Cache pipeline, single-bit parity failures   no error  no error, 63,134 states      4 s      ``make model``
+Two channels, safety with three records      no error  no error, 453,797 states     48 s     ``make model``
+Two channels, liveness with record 0         no error  no error, 88,666 states      54 s     ``make model``
+Two channels, liveness, a record a channel   no error  no error, 145,916 states     53 s     ``make model``
+Two channels, stalled channel 0              no error  no error, 177,332 states     56 s     ``make model``
+Reassembly hold pipeline, withhold 2         no error  no error, 386,510 states     12 s     ``make model``
+Reassembly hold pipeline, withhold 3         no error  no error, 279,896 states     10 s     ``make model``
+Reassembly hold pipeline, two hole entries   no error  no error, 930,274 states     54 s     ``make model``
+============================================ ========= ============================ ======== ================
 
-The reassembly hold pipeline model was rerun with this release's spacing.
-Every switch of the two-channel model but the one expected to pass ends in a
-counterexample, and so does each of the 7 switches of the hold pipeline
-model (``make model``).
+Each model switch flips one design decision and must end in a
+counterexample. ``make -C model switches`` ran all 26 on the final sources
+in 2 min 2 s (11 of the cache pipeline model, 7 of the hold pipeline model,
+6 of the key rotation model and 2 of the update protocol model), and every
+one ended in a counterexample, within 296,930 states and 2 s for the
+largest.
 
 Continuous Integration Time
 ===========================

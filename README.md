@@ -87,6 +87,7 @@ on 8 cores, against an aim of half an hour.
 | `make synth`     | Synthesis of the large and small builds with a summary (not in CI)          |
 | `make pnr`       | Layout of the layout build by unit, equivalence and `make gate` (not in CI) |
 | `make gate`      | Gate-level scan test and reset check of the layout netlist (not in CI)      |
+| `make eqsplit`   | Equivalence of the split units with their unsplit form (not in CI)          |
 
 The tools that run each step, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -104,13 +105,13 @@ the make targets beside them.
 | Latency with misses, DRAM at 250 cycles | small / large | <= 548 cycles | 306 / 304 | `make test-top_figures`, `make test-top_figures_large` |
 | Candidates retired a cycle, every position a match | small / large | >= 1, none lost | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Cycles of an ADD (large: descriptor read to interrupt) | small / large | <= 32 | 20 / 23 | `make test-add_cost`, `make test-top_parity_figures_large` |
-| Worst setup slack at 400 MHz, synthesis | small / large | >= 0 ps | +11 / +87 ps | `make synth` |
-| Worst setup slack at 400 MHz, layout by unit, WC / BC | layout | >= 0 ps | 285.5 / 893.1 ps | `make pnr` |
-| Worst hold slack, layout by unit, WC / BC | layout | >= 0 ps | 17.4 / 10.5 ps | `make pnr` |
-| Nets left open, router DRC violations | layout | 0, 0 | 0 of 479,052, 0 | `make pnr` |
+| Worst setup slack at 400 MHz, synthesis | small / large | >= 0 ps | +2 / +9 ps | `make synth` |
+| Worst setup slack at 400 MHz, layout by unit, WC / BC | layout | >= 0 ps | 285.5 / 905.7 ps | `make pnr` |
+| Worst hold slack, layout by unit, WC / BC | layout | >= 0 ps | 17.4 / 12.5 ps | `make pnr` |
+| Nets left open, router DRC violations | layout | 0, 0 | 0 of 479,577, 0 | `make pnr` |
 | Line / branch coverage | all | >= 90% | 99.6% / 99.5% | `make coverage` |
 | Cover points hit | all | every one | 216 of 216 | `make coverage` |
-| Mutant rows killed or proved equivalent | all | 30, at most 2 waived | 92 rows, 76 killed, 14 equivalent, 2 waived | `make mutants` |
+| Mutant rows killed or proved equivalent | all | 30, at most 2 waived | 97 rows, 80 killed, 15 equivalent, 2 waived | `make mutants` |
 | Formal proofs | layout | proved | Tracker, release, filter scrub, cache fill and policing safety proved. 3 progress and 12 reassembly properties bounded only | `make formal` |
 
 Every other figure, with the synthesis and layout tables, is given in
@@ -130,4 +131,11 @@ listed in [Damson-DPI Known Issues](doc/known_issues.rst).
   layout.
 - [doc/known_issues.rst](doc/known_issues.rst): failing tests, missed
   targets and missing features.
+- [doc/formal.rst](doc/formal.rst): formal properties, harnesses, split
+  equivalence and their results.
+- [doc/mutants.rst](doc/mutants.rst): the planted-fault table, its runner and
+  proofs.
+- [doc/coverage.rst](doc/coverage.rst): the coverage run and its exclusions.
+- [doc/update_protocol.rst](doc/update_protocol.rst): the update protocol and
+  the Murphi models.
 - `include/dmsn_regs.h`: register header for software.
