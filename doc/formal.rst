@@ -85,8 +85,9 @@ scrub sources are ``dmsn_bloom_scrub.sv`` and ``dmsn_bloom_write.sv``, with
 tasks add ``dmsn_bloom.sv`` and cut its RAM wrappers, so that every read
 returns free data. The ``scrub_visit`` and ``scrub_reach`` tasks set the
 harness parameter ``WORD_ADDRESS_BITS`` to 2, which gives 4 words a segment.
-The record cache sources are ``dmsn_cache.sv`` with its fill table, wait
-list, health, repair, scrub and report units and ``dmsn_fifo_dual.sv``, with
+The record cache sources are ``dmsn_cache.sv`` with its package, its
+arbitration, miss and answer stages, its fill table, wait list, health,
+repair, scrub and report units and ``dmsn_fifo_dual.sv``, with
 2 channels of 4 fills, 16 records in 4 sets of 4 ways, a wait list of 4 a
 channel and a waiting pool of 8 entries. Its RAM wrappers are cut as in the
 array tasks.
@@ -679,13 +680,14 @@ window-valid mask failed ``bloom_scrub_visit`` at step 28. Two copies of
 one whose copy check flag does, failed ``bloom_invariant_visit_reads`` in a bounded run of the
 array task at step 10, while the unchanged array passed that run to step 24.
 
-The Bloom array checker (``rtl/checkers/dmsn_bloom_checker.sv``) carries
-``bloom_scrub_visit``, ``bloom_write_source`` and ``bloom_write_parity`` as
-concurrent assertions in every simulation of the array, with one idle count
-per word. Its idle cycle, its failure scope and its pause scope are those of
-the proofs. The unit tests of the filter, the top-level parity and scan tests
-and the lint of the three builds pass with them. The array checker does not
-carry the two visit invariants.
+The Bloom array's scrub checker (``dmsn_bloom_scrub_checker``) carries
+``bloom_scrub_visit``, with one idle count per word, and its write checker
+(``dmsn_bloom_write_checker``, bound to the filter write path) carries
+``bloom_write_source`` and ``bloom_write_parity``, as concurrent assertions in
+every simulation of the array. Their idle cycle, failure scope and pause
+scope are those of the proofs. The unit tests of the filter, the top-level
+parity and scan tests and the lint of the three builds pass with them. The
+checkers do not carry the two visit invariants.
 
 The scrub reach task, with 4 words a segment, covers the end of the reset
 sweep, a completed pass, a word whose counter reaches the bound of 20, a set

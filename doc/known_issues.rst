@@ -80,27 +80,33 @@ Mutant table                                    The first mutant run was made be
                                                 was committed, and so were the runs of rows 90
                                                 to 94
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 87 ps in the
-                                                large build and 11 ps in the small build,
-                                                whose worst paths both lie in the candidate
-                                                collector, through the policing level compare
-                                                into the emit path and the load of the next
-                                                head beat. No layout of a full-size build was
+                                                the layout at the slow corner, by 9 ps in the
+                                                large build and 2 ps in the small build. The
+                                                worst path of the large build runs in the
+                                                record cache from the s1 lookup register of
+                                                the arbitration stage to a link of the waiting
+                                                pool, and that of the small build in the Bloom
+                                                array from the stage 3 valid register, which
+                                                drives about 150 loads, into the parity event
+                                                register. No layout of a full-size build was
                                                 run to confirm it (``make synth``)
 Unbuffered paths                                Timed as synthesis writes it, before any
                                                 buffer is added, the netlist misses the clock
-                                                on nets of high fan-out, down to -954 ps
-                                                (small, record cache) and -5,949 ps (large,
-                                                history packet-table read to the line RAM read
-                                                address, which drives 32 macros). Layout must
-                                                build buffer trees on them (``make synth``)
-Key write decision path                         A key write is refused from the engine's claim,
-                                                which is combinational from the head of the
-                                                prefetch buffer through the filter map and
+                                                on nets of high fan-out, down to -1,145 ps
+                                                (small, record cache) and -7,806 ps (large,
+                                                history). Layout must build buffer trees on
+                                                them (``make synth``)
+Key write decision path                         A key write is refused from the engine's
+                                                claim, which is combinational from the head of
+                                                the prefetch buffer through the filter map and
                                                 family bits into the register block's write
-                                                response. Timed unbuffered it has 161 ps of
-                                                slack in the large build and 215 ps in the
-                                                small (``make synth``)
+                                                response. In the release 1.6 synthesis it had
+                                                161 ps of unbuffered slack in the large build
+                                                and 215 ps in the small. In the synthesis of
+                                                the split sources no path into the register
+                                                block has less than 269 ps of unbuffered slack
+                                                in the large build and 231 ps in the small
+                                                (``make synth``)
 Hold and reset timing                           Synthesis times setup at one corner only. Hold
                                                 and the minimum port delays, and recovery and
                                                 removal of the reset, which the constraints
@@ -116,15 +122,15 @@ Memory limit                                    Synthesis builds arrays of up to
                                                 4,097 to 8,192 bits that does not use a RAM
                                                 wrapper would also become flops without
                                                 stopping the run
-Layout by unit                                  The layout build synthesizes to about 300,000
-                                                cells, so its 14 units are laid out apart and
-                                                the wiring between them and the reset
-                                                synchronizer are not laid out. Each unit's
-                                                ports are timed with the port budgets of the
-                                                constraints (500 ps maximum, 50 ps minimum),
-                                                not with its neighbours' paths. The Bloom and
-                                                history units are laid out whole at about
-                                                78,000 and 109,000 routed cells (``make pnr``)
+Layout by unit                                  The layout build synthesizes to 341,415 cells,
+                                                so its 14 units are laid out apart and the
+                                                wiring between them and the reset synchronizer
+                                                are not laid out. Each unit's ports are timed
+                                                with the port budgets of the constraints (500
+                                                ps maximum, 50 ps minimum), not with its
+                                                neighbours' paths. The Bloom and history units
+                                                are laid out whole at 73,110 and 109,313 cells
+                                                (``make pnr``)
 Reset budget of the units                       A unit's ``rst_n`` is timed as an input
                                                 launched at the ideal clock edge with the data
                                                 port budgets. The synchronizer's own clock
@@ -189,18 +195,24 @@ Miss allowance in the unit test                 The ingress unit test drives no 
                                                 flight, so the larger allowance is exercised by
                                                 the top-level tests alone (cover point
                                                 ``accept_in_miss_allowance``)
-Mutant proofs outside continuous integration    ``make mutants`` counts the rows listed in
-                                                ``MUTANT_EQUIVALENT`` as proved without running
-                                                their proofs. It checks only that each such
-                                                row's line is still in its file, so an edit
-                                                around an unchanged line is not seen until the
-                                                proof is run again with
-                                                ``formal/mutants/prove.py``
-Mutant rows without replacement                 Rows 2, 7, 11, 29 and 44 left the mutant table
-                                                before a row that leaves had to be replaced,
-                                                and no row stands on their logic. The texts of
-                                                rows 7 and 29 are still in the RTL, in four
-                                                and two copies
+Mutant follow rule                              The mutant runner follows a row's text into
+                                                another file of its unit only when the text
+                                                has left the row's own file. Where one copy of
+                                                a text that stands several times moves out
+                                                while others stay, the runner takes a
+                                                remaining copy without a warning. After the
+                                                record cache, ingress and register splits
+                                                every row was compared with its surrounding
+                                                lines before and after, and rows 79 and 92
+                                                were pinned in ``dv/mutants_follow.tsv``. A
+                                                later split needs the same comparison
+Mutant row 107 on the layout build              Row 107 runs the class loop of the hash unit's
+                                                prefix sum one pass past its end. It is proved
+                                                equivalent on the layout build only, because
+                                                the proof's front end does not finish reading
+                                                the small build's hash unit
+                                                (``formal/mutants/m107.eqy``, ``make
+                                                mutants``)
 Clear under a stream of sets                    A background clear yields the write port to
                                                 every filter set. Sets come at most one or two
                                                 per ADD, so a clear ends within a few hundred
@@ -326,18 +338,27 @@ Filter scrub pass bound                         The specification derives the fu
                                                 74,304 small
                                                 (``make test-top_parity_figures_large``,
                                                 ``make test-top_parity_figures``)
-Register file size                              ``dmsn_regs.sv`` holds about 790 lines, above
-                                                the house limit of about 600 lines of logic,
-                                                although the policing registers sit in
-                                                ``dmsn_regs_police``. ``dmsn_ingress.sv``
-                                                holds about 830 lines (about 670 of logic)
-                                                with the policing sampling moved to
-                                                ``dmsn_ingress_police``. The record cache was
-                                                split into its fill tables
-                                                (``dmsn_cache_fills``), waiting lists
-                                                (``dmsn_cache_waits``) and way health
-                                                (``dmsn_cache_health``), and ``dmsn_cache.sv``
-                                                holds about 550 lines of logic
+Top and package size                            Every design and bound checker file of ``rtl``
+                                                holds fewer than 600 lines of logic but two.
+                                                ``dmsn_top.sv`` holds 733 lines of logic,
+                                                which are the connections of the units, and
+                                                ``dmsn_pkg.sv`` holds 617, which are the
+                                                shared types and the parameter sets of the
+                                                three builds. Both are kept whole. Of the
+                                                formal files, the release checker
+                                                ``formal/dmsn_release_formal.sv`` holds 638
+                                                lines of logic and was not split
+Hierarchical references in checkers             Three checker references still read signals
+                                                one level down by name. The record cache's
+                                                fill checker reads the waiting pool links and
+                                                the head and tail of every fill in
+                                                ``dmsn_cache_waits``, and its parity checker
+                                                reads the retired ways of
+                                                ``dmsn_cache_health``. The ingress checker's
+                                                ``expected_never_backward`` and
+                                                ``diverted_context_unchanged`` read the sweep
+                                                and control write of the flow context, which
+                                                has no port for them
 Parity model liveness                           The Murphi model of the cache pipeline checks
                                                 safety with single-bit failures (one failing
                                                 word at a time, lane 0, two records) but not
