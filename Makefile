@@ -74,24 +74,33 @@ clean:
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage of every registered test on Verilator
 # ----------------------------------------------------------------------------
-# The longest top-level tests take up to about 25 minutes with coverage on
-# while they share the machine with the others, and longer on a busier one.
+# The longest case, the policed latency sweep of the small build, takes about
+# 15 minutes of CPU with coverage on, and about twice that on a busy machine.
 # Each test may run for an hour before it is stopped and counted as failed.
 COVERAGE_TIMEOUT ?= 3600
 
-# The longest tests and parts, longest first by their measured times, are
-# started ahead of the others. A test's name stands for those of its parts
-# that are not named before it.
-COVERAGE_FIRST ?= top_police_latency_large top_police_latency_stream_large \
-                  top_rate_match_stream_large top_rate_match_large.latency_sweep \
-                  top_police_figures.latency top_parity_figures_large.filter_scrub_full_load \
-                  top_reassembly_figures top_reassembly_random_large.reordered_traffic \
+# Tests and parts by their measured CPU times, longest first, are started
+# ahead of the others. A test's name stands for those of its parts that are
+# not named before it.
+COVERAGE_FIRST ?= top_police_figures.latency top_parity top_police_latency_stream_large \
+                  top_rate_match_stream_large top_police_latency_large \
+                  top_rate_match_large.latency_sweep top_channels_large \
                   top_rate_match.latency_sweep top_rate_match_stream \
-                  top_attack_large.collision_attack top_parity_figures.filter_scrub_full_load \
-                  top_reassembly_figures_reordered_large top_reassembly_random top_parity \
-                  top_police_figures top_parity_figures top_parity_figures_large \
-                  top_rate_match_large top_reassembly_random_large top_attack_large \
-                  top_rate_match
+                  top_parity_figures_large.filter_scrub_full_load top_channel_figures_large \
+                  top_reassembly_random_large.reordered_traffic top_parity_cache \
+                  top_parity_random_large top_attack_large.collision_attack \
+                  top_parity_figures.filter_scrub_full_load top_reassembly_limits \
+                  top_reassembly_figures_large top_parity_random \
+                  top_reassembly_random.reordered_traffic top_pressure_large top_figures \
+                  top_random_large top_parity_figures_large.line_rate_scrub \
+                  top_reassembly_figures.line_rate_reordered_5pct \
+                  top_reassembly_figures_reordered_large \
+                  top_reassembly_figures.line_rate_reordered_1pct top_figures_large top_random \
+                  top_reassembly_random_large top_parity_figures_large top_keys \
+                  top_parity_cache_large top_parity_figures top_reassembly top_police \
+                  top_beats_large top_line_rate_keys_large top_police_line_rate_large \
+                  top_line_rate_large top_line_rate_long_large top_police_figures_large \
+                  top_police_replay_ids_large
 
 # A test whose cases are long and independent names its parts in NAME_PARTS,
 # each a case or cases joined by "+". Coverage runs every part, and then the

@@ -257,6 +257,35 @@ in the figures rather than excluded. The exclusions removed 16 points: 10 in
 ``dmsn_collector.sv``, 1 in ``dmsn_tracker_entries.sv`` and 1 in
 ``dmsn_bloom_scrub.sv``.
 
-Built from scratch, the run took 2,356 s after the mutant and formal stages.
-The longest tests, the large-build parity figures and the rate match sweeps
-of both builds with and without policing, are started first.
+Built from scratch, that run took 2,356 s after the mutant and formal stages.
+
+``make coverage`` alone was run again with ``JOBS=8`` from an empty
+``build/coverage``, with the tests of the table above run in parts. Its 114
+runs (94 registered tests, 10 of them in 30 parts) passed 721 cases with none
+failed, and it ended with ``COVERAGE line=99.6% branch=99.5% covers=216/216``
+(line 904/908, branch 1457/1464). The run took 3,644 s on a machine that other
+jobs shared (load average 11 to 15 on 8 cores), so each run got about half a
+core. The models took 1,536 s of CPU and the test runs 14,004 s, which on 8
+free cores comes to about 33 minutes. The table gives the longest runs by CPU
+time.
+
+==================================================== ====== =======
+Run                                                  CPU s  Wall s
+==================================================== ====== =======
+``top_police_figures.latency``                          874   1,685
+``top_parity``                                          550     817
+``top_police_latency_stream_large``                     536   1,065
+``top_rate_match_stream_large``                         534   1,037
+``top_police_latency_large``                            527   1,041
+``top_rate_match_large.latency_sweep``                  524   1,011
+``top_channels_large``                                  488     724
+``top_rate_match.latency_sweep``                        461     905
+``top_rate_match_stream``                               445     858
+``top_parity_figures_large.filter_scrub_full_load``     392     764
+==================================================== ====== =======
+
+The longest run is the policed latency sweep of the small build, one case
+over 20 seeds in both traffic forms, and it cannot be split. With the small
+model built first it ends about 17 minutes into the run on free cores, well
+before the whole run, which is bound by its total CPU time. On 2 cores the
+same work takes about 130 minutes.

@@ -529,11 +529,12 @@ def main():
 
     run_tests(order, args, known)
 
-    print(f"{'Model':<44} {'Tests':>5} {'Verilate s':>10} {'Compile s':>9} {'CPU s':>7}")
+    width = max(len(group[0].model.name) for group in order)
+    print(f"{'Model':<{width}} {'Tests':>5} {'Verilate s':>10} {'Compile s':>9} {'CPU s':>7}")
     for group in order:
         verilate, compile_model, cpu = group[0].build_seconds
-        print(f"{group[0].model.name:<44} {len(group):>5} {verilate:>10.0f} {compile_model:>9.0f} "
-              f"{cpu:>7.0f}")
+        print(f"{group[0].model.name:<{width}} {len(group):>5} {verilate:>10.0f} "
+              f"{compile_model:>9.0f} {cpu:>7.0f}")
     print()
     width = max(26, *(len(test.name) for test in tests))
     print(f"{'Test':<{width}} {'Toplevel':<18} {'Result':<12} {'Time s':>7} {'CPU s':>7}  Detail")
