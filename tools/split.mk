@@ -19,10 +19,6 @@ SPLIT_PREFIXES_cache   := u_arbiter u_misses u_answer
 SPLIT_PREFIXES_ingress := u_capture u_hold u_output
 SPLIT_PREFIXES_regs    := u_config u_interrupts u_keys
 
-# A unit whose registers the checker cannot relate from power-up is compared
-# from reset, with the synthesis stages as hints
-SPLIT_FROM_RESET ?= cache
-
 .PHONY: eqsplit
 eqsplit:
 	@status=0; \
@@ -44,9 +40,7 @@ eqsplit-%:
 	  -o $(SPLIT_DIR)/$*/eq/in/ref.v -F $(SPLIT_DIR)/$*/base/rtl/dmsn_$(split_build).f \
 	  $(SPLIT_DIR)/$*/base/syn/asap7_macros.sv \
 	  > $(SPLIT_DIR)/$*/ref.log 2>&1 || { tail -n 20 $(SPLIT_DIR)/$*/ref.log; exit 1; }
-	SYNTH_THREADS=$(SYNTH_THREADS) \
-	  $(if $(filter $(split_unit),$(SPLIT_FROM_RESET)),SYNTH_STAGES=$(abspath $(SPLIT_DIR)/$*/eq/in/stages)) \
-	  gatesyn $(SYNTH_SCRIPT) dmsn_$(split_unit) rtl/dmsn_$(split_build).f \
+	SYNTH_THREADS=$(SYNTH_THREADS) gatesyn $(SYNTH_SCRIPT) dmsn_$(split_unit) rtl/dmsn_$(split_build).f \
 	  $(SYNTH_SDC) $(SPLIT_DIR)/$*/synth > $(SPLIT_DIR)/$*/synth.log 2>&1 \
 	  || { tail -n 30 $(SPLIT_DIR)/$*/synth.log; exit 1; }
 	python3 tools/split_names.py $(SPLIT_DIR)/$*/synth/dmsn_$(split_unit).v \
@@ -61,8 +55,6 @@ eqsplit-%:
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
-	   $(if $(filter $(split_unit),$(SPLIT_FROM_RESET)),echo "reset: {rst_n: 0}"; echo "reset_cycles: 1"; \
-	   echo "hints: ['in/stages']";) \
 	   echo "budget_wall_s: $(SPLIT_BUDGET_S)"; \
 	   echo "threads: $(SYNTH_THREADS)"; \
 	   echo "report_json: report.json"; \

@@ -113,12 +113,7 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Synthesis and reports
 # ----------------------------------------------------------------------------
-# The inner stages guide the equivalence checker and leave the netlist as it is
-if {[info exists ::env(SYNTH_STAGES)]} {
-  synthesize -stages $::env(SYNTH_STAGES)
-} else {
-  synthesize
-}
+synthesize
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
