@@ -44,6 +44,11 @@ by ``pdr``, and no fill ID is requested again on its channel before its last
 beat has returned, proved by k-induction with four invariants (section
 Record Cache Fills).
 
+The record cache, ingress and the register block, which were split into
+submodules, are proved equal to their unsplit form by the equivalence
+checker at the layout and small sizes, and ingress and the register block
+also at the large size (section Split Equivalence).
+
 Files
 =====
 
@@ -1237,6 +1242,64 @@ cases failed on each of them, and ``invalidate_at_fill_return`` and
 every offset, so in a two-channel build the channels alternate and each
 meets only half the offsets. The install start cases sweep every offset on
 each channel and check that the meeting cycle was reached.
+
+Split Equivalence
+=================
+
+The record cache, ingress and the register block were split into
+submodules with their statements moved unchanged. Each split unit is proved
+equal to its form before the split with the equivalence checker
+(``make eqsplit-UNIT-BUILD``, or ``make eqsplit`` for all nine runs). The
+reference is the unit's top module read from the last revision before the
+split as one flat word-level design. The candidate is the working sources of
+the same module, synthesized flat by the synthesis script, so the new
+hierarchy is flattened on the candidate side. Synthesis names a flattened
+register after its instance path, so the instance prefix of each new
+submodule (for example ``u_arbiter``) is taken off the names of the
+candidate's cells before the check. This is a rename alone, and it fails
+where two names would meet. The registers are free (mode replace), so a pass
+claims that every power-up state of the netlist acts as some state of the
+reference. Only exit 0 is a pass.
+
+The table gives the runs on the final sources. The size is that of the
+synthesized unit, and the time is the checker's own, on 8 cores shared with
+other runs.
+
+======== ======= ======== ========= ============ ======== ========
+Unit     Build   Cells    Registers Result       Exit     Time
+======== ======= ======== ========= ============ ======== ========
+cache    layout  45,384   12,397    equivalent   0        12 s
+cache    small   52,063   9,814     equivalent   0        63 s
+cache    large   195,472  36,341    undecided    2        1,384 s
+ingress  layout  17,048   4,059     equivalent   0        7 s
+ingress  small   22,249   3,942     equivalent   0        11 s
+ingress  large   44,567   4,661     equivalent   0        27 s
+regs     layout  37,406   12,136    equivalent   0        16 s
+regs     small   37,706   12,081    equivalent   0        11 s
+regs     large   38,074   12,150    equivalent   0        12 s
+======== ======= ======== ========= ============ ======== ========
+
+Each job was shown to fail on a fault. With one operator changed in a copy
+of the split sources, the layout runs ended in a difference (exit 1): the
+``irq`` term of the register block's interrupts, the release compare of the
+ingress stage 4 outputs and the join term of a record cache lookup lane.
+These three runs used the first form of the job, without the rename.
+
+The first form of the job compared the netlist under its new register names.
+It proved every unit at the layout and small sizes, in up to 6 minutes, and
+ended undecided (exit 2) at the large size for ingress after 1,109 s and for
+the record cache after 946 s, with no relation found between the registers.
+The same job ended undecided after 1,083 s when the unsplit record cache was
+compared with itself, so the large record cache is beyond this job at any
+hierarchy. With the rename the large record cache again ended undecided,
+after 1,384 s. A second change to the job, which compared it from one cycle
+of reset with the synthesis stages as hints, used up the budget of 3,600 s
+and ended undecided, because the checker could not read the stages at the
+RAM wrapper's macro instances. That form was dropped. The large record cache
+is therefore not proved equal to its unsplit form. Its layout and small
+forms, which hold the same statements with other sizes, are proved, and the
+large build's tests pass on the split sources (Damson-DPI Known Issues,
+section Weaknesses).
 
 Running
 =======

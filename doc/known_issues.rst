@@ -348,6 +348,19 @@ Top and package size                            Every design and bound checker f
                                                 formal files, the release checker
                                                 ``formal/dmsn_release_formal.sv`` holds 638
                                                 lines of logic and was not split
+Split proof of the large record cache           The equivalence check of the split record
+                                                cache against its unsplit form ends undecided
+                                                (exit 2) at the large size, after 1,384 s,
+                                                with no relation found between the registers.
+                                                The same check of the unsplit cache against
+                                                itself also ends undecided, and a second form
+                                                of the job, compared from reset with the
+                                                synthesis stages as hints, used up its budget
+                                                of 3,600 s. The layout and small sizes are
+                                                proved, and ingress and the register block are
+                                                proved at every size (``make
+                                                eqsplit-cache-large``, Damson-DPI Formal
+                                                Verification, section Split Equivalence)
 Hierarchical references in checkers             Three checker references still read signals
                                                 one level down by name. The record cache's
                                                 fill checker reads the waiting pool links and
