@@ -486,6 +486,9 @@ Record cache fill IDs                  proved   proved by k-induction at depth 2
 Collector policing, 2 properties       proved   both proved by pdr                                         ``make formal``
 Reassembly buffer, 12 safety           proved   bounded at 22 to 30 cycles from reset, not proved for      ``make formal``
                                                 every depth
+Split units equal to unsplit form      proved   8 of 9 runs proved (record cache, ingress and register     ``make eqsplit``
+                                                block at the layout, small and large sizes), the large
+                                                record cache undecided
 ====================================== ======== ========================================================== ================
 
 The reassembly buffer's properties cover ownership, counts, order and
