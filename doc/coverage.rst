@@ -218,14 +218,10 @@ Measured Figures
 ================
 
 The figures below were measured by ``make coverage`` within ``make ci`` in a
-clean clone on 8 cores. All 94 registered tests were built and run on
-Verilator from a random start, and no model failed to build.
-``dv/known_failing.txt`` names none. Four tests failed in that run on
-expectations that had not followed release 1.6: ``top_registers``
-(version_register) still expected VERSION 0x0105, and the reassembly unit
-tests of the three builds packed a configuration word without the channel 1
-base and the policing fields. Both were corrected after the run, and those
-tests then passed when run alone. The coverage figures are those of the run.
+clean clone of the final sources on 8 cores that no other work shared. All
+94 registered tests, 10 of them in 30 parts, were built and run on Verilator
+from a random start in 114 runs, which passed 721 cases with none failed, and
+no model failed to build. ``dv/known_failing.txt`` names none.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -234,7 +230,7 @@ are 100% for lines and branches except in the units named below it.
 Figure       Points    Measured
 ============ ========= ========
 Line         904/908   99.6%
-Branch       1461/1468 99.5%
+Branch       1457/1464 99.5%
 Cover points 216/216   --
 ============ ========= ========
 
@@ -257,35 +253,25 @@ in the figures rather than excluded. The exclusions removed 16 points: 10 in
 ``dmsn_collector.sv``, 1 in ``dmsn_tracker_entries.sv`` and 1 in
 ``dmsn_bloom_scrub.sv``.
 
-Built from scratch, that run took 2,356 s after the mutant and formal stages.
-
-``make coverage`` alone was run again with ``JOBS=8`` from an empty
-``build/coverage``, with the tests of the table above run in parts. Its 114
-runs (94 registered tests, 10 of them in 30 parts) passed 721 cases with none
-failed, and it ended with ``COVERAGE line=99.6% branch=99.5% covers=216/216``
-(line 904/908, branch 1457/1464). The run took 3,644 s on a machine that other
-jobs shared (load average 11 to 15 on 8 cores), so each run got about half a
-core. The models took 1,536 s of CPU and the test runs 14,004 s, which on 8
-free cores comes to about 33 minutes. The table gives the longest runs by CPU
-time.
+The coverage run took 1,905 s. Its model builds took 1,362 s of CPU time and
+its test runs 13,232 s, so on 8 cores it is bound by the total CPU time. The
+table gives the longest runs by CPU time.
 
 ==================================================== ====== =======
 Run                                                  CPU s  Wall s
 ==================================================== ====== =======
-``top_police_figures.latency``                          874   1,685
-``top_parity``                                          550     817
-``top_police_latency_stream_large``                     536   1,065
-``top_rate_match_stream_large``                         534   1,037
-``top_police_latency_large``                            527   1,041
-``top_rate_match_large.latency_sweep``                  524   1,011
-``top_channels_large``                                  488     724
-``top_rate_match.latency_sweep``                        461     905
-``top_rate_match_stream``                               445     858
-``top_parity_figures_large.filter_scrub_full_load``     392     764
+``top_police_figures.latency``                          774     787
+``top_parity``                                          509     527
+``top_channels_large``                                  483     497
+``top_rate_match_stream_large``                         465     480
+``top_police_latency_stream_large``                     463     481
+``top_rate_match_large.latency_sweep``                  453     474
+``top_police_latency_large``                            452     468
+``top_rate_match_stream``                               413     414
+``top_rate_match.latency_sweep``                        406     419
+``top_channel_figures_large``                           386     386
 ==================================================== ====== =======
 
 The longest run is the policed latency sweep of the small build, one case
-over 20 seeds in both traffic forms, and it cannot be split. With the small
-model built first it ends about 17 minutes into the run on free cores, well
-before the whole run, which is bound by its total CPU time. On 2 cores the
-same work takes about 130 minutes.
+over 20 seeds in both traffic forms, and it is not split. On 2 cores the
+same work would take over 120 minutes.

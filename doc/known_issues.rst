@@ -154,8 +154,8 @@ Suffix replay                                   Payload that repeats a loaded cl
                                                 that filter truly under every key, so rotation
                                                 does not help against it. Without policing, a
                                                 run that repeats a loaded key under a random
-                                                key raises 29.7 candidates per beat in the
-                                                large build, which accepts 3.09% of beats
+                                                key raises 29.9 candidates per beat in the
+                                                large build, which accepts 3.05% of beats
                                                 (``make test-top_attack_large``,
                                                 suffix_replay). With the replay's group
                                                 policed at 4 candidates per 256 bytes and the
@@ -226,20 +226,26 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     ``make ci`` ran in 45 minutes in a clean clone
-                                                of release 1.6 on 8 cores, against the
-                                                half-hour aim: lint and elab about a minute,
-                                                mutants beside formal 5 minutes, coverage 39
-                                                minutes. Coverage is bound by the Verilator
-                                                models, which spend about 2 ms a cycle with
-                                                coverage and assertions on. The policing tests
-                                                added seven top-level targets, five of them on
-                                                the large build, and the latency sweeps with
-                                                policing on are as long as those without. A
-                                                profile of the Python testbench found about 9%
-                                                to gain on the saturated figure runs, which
-                                                was not applied. On a 2-core machine the run
-                                                would take about three hours
+Continuous integration time                     ``make ci`` ran in 38 min 20 s (2,300 s) in a
+                                                clean clone of the final sources on 8 cores
+                                                that no other work shared, against the
+                                                half-hour aim: lint and elaboration about 1
+                                                minute, mutants beside formal about 5.5
+                                                minutes, coverage 1,905 s. Two changes were
+                                                made to the coverage run. It runs the longest
+                                                tests as parallel parts by case and schedules
+                                                builds and runs from one pool of job slots,
+                                                and it then starts the tests in the order of
+                                                their measured CPU times. The run is now bound
+                                                by its total CPU time (1,362 s of model builds
+                                                and 13,232 s of tests), not by one test, so
+                                                the aim needs faster models. Exposing to the
+                                                testbench only the signals it touches, in
+                                                place of every signal, was not tried. On a
+                                                2-core machine the run would take over 120
+                                                minutes, beyond the limit of continuous
+                                                integration (``make ci``, Damson-DPI RTL
+                                                Coverage, section Measured Figures)
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then
                                                 scanned without carry across the loss. The

@@ -360,7 +360,10 @@ same 8 cores, covered the 97 rows of the table and ended with ``96 passed, 1
 failed``. Of these rows, 80 were killed, 14 were counted as proved with their
 digests matching and 2 survived as waived. Row 107 survived and failed the
 run. It was then proved equivalent on the layout build and joined the rows
-counted as proved, with its digest.
+counted as proved, with its digest. ``make mutants`` within ``make ci`` in a
+clean clone of the final sources, with ``JOBS=4`` beside formal, then
+ended with ``97 passed, 0 failed``: 80 killed, 15 counted as proved with
+their digests matching and 2 waived.
 
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and

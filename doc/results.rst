@@ -542,18 +542,20 @@ largest.
 Continuous Integration Time
 ===========================
 
-``make ci`` passed in a clean clone of the final sources on 8 cores in 47
-minutes, against an aim of half an hour. It runs lint beside elaboration,
-then mutants beside formal, then coverage. The table gives the stage times
-of a 45-minute run of the same release.
+``make ci`` passed in a clean clone of the final sources on 8 cores, which
+no other work shared, in 38 min 20 s (2,300 s), against an aim of half an
+hour. It runs lint beside elaboration, then mutants beside formal, then
+coverage. The table gives the stage times of that run.
 
-========================== ============ ============
-Stage                      Time         Make target
-========================== ============ ============
-Lint and elaboration       about 1 min  ``make ci``
-Mutants and formal         5 min        ``make ci``
-Coverage                   39 min       ``make ci``
-========================== ============ ============
+========================== ============== ============
+Stage                      Time           Make target
+========================== ============== ============
+Lint and elaboration       about 1 min    ``make ci``
+Mutants and formal         about 5.5 min  ``make ci``
+Coverage                   1,905 s        ``make ci``
+Whole run                  2,300 s        ``make ci``
+========================== ============== ============
 
-Damson-DPI Known Issues, section Weaknesses, gives the reasons that the aim
-is missed.
+The coverage run spent 1,362 s of CPU time on model builds and 13,232 s on
+its 114 test runs. Damson-DPI Known Issues, section Weaknesses, gives the
+reasons that the aim is missed.
