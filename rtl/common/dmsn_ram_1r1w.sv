@@ -15,22 +15,25 @@ module dmsn_ram_1r1w #(
     input  logic                     clk,
     input  logic                     write_enable,
     input  logic [$clog2(DEPTH)-1:0] write_address,
-    input  logic [WIDTH-1:0]         write_data,
+    input  logic [        WIDTH-1:0] write_data,
     input  logic                     read_enable,
     input  logic [$clog2(DEPTH)-1:0] read_address,
-    output logic [WIDTH-1:0]         read_data
+    output logic [        WIDTH-1:0] read_data
 );
 
   if (MACRO_DEPTH != 64 && MACRO_DEPTH != 128) begin : g_macro_check
     $error("register file depth must be 64 or 128");
   end
 
-`ifdef DMSN_MACROS
-  localparam int ADDRESS_BITS = $clog2(DEPTH);
   localparam int TOTAL_BITS = DEPTH * WIDTH;
-  localparam int MACRO_ADDRESS_BITS = $clog2(MACRO_DEPTH);
+
+  // Macros are instantiated only in builds that define DMSN_MACROS
+`ifdef DMSN_MACROS
+  localparam bit MACROS = 1'b1;
 
   if (TOTAL_BITS >= 4096) begin : g_macro
+    localparam int ADDRESS_BITS = $clog2(DEPTH);
+    localparam int MACRO_ADDRESS_BITS = $clog2(MACRO_DEPTH);
     localparam int MACRO_WIDTH = 64;
     localparam int ROW_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLUMN_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -61,11 +64,10 @@ module dmsn_ram_1r1w #(
       if (ROW_TILES > 1) begin : g_select
         assign row_write =
             write_enable && (write_address[ADDRESS_BITS-1:MACRO_ADDRESS_BITS] == row);
-        assign row_read =
-            read_enable && (read_address[ADDRESS_BITS-1:MACRO_ADDRESS_BITS] == row);
+        assign row_read = read_enable && (read_address[ADDRESS_BITS-1:MACRO_ADDRESS_BITS] == row);
       end else begin : g_single
         assign row_write = write_enable;
-        assign row_read = read_enable;
+        assign row_read  = read_enable;
       end
       for (genvar column = 0; column < COLUMN_TILES; column++) begin : g_column
         if (MACRO_DEPTH == 128) begin : g_tall
@@ -111,10 +113,12 @@ module dmsn_ram_1r1w #(
     end
 
     assign read_data = tile_data[read_row_q][WIDTH-1:0];
-  end else begin : g_flops
+  end
 `else
-  if (1) begin : g_flops
+  localparam bit MACROS = 1'b0;
 `endif
+
+  if (!MACROS || TOTAL_BITS < 4096) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
     logic [WIDTH-1:0] read_data_q;
 
