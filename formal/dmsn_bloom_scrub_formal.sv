@@ -11,14 +11,14 @@ module dmsn_bloom_scrub_formal
     input logic clk,
     input logic rst_n,
 
-    input logic                         scrub_active,
-    input logic [WORD_ADDRESS_BITS-1:0] scrub_word,
-    input logic                         copy_idle,
-    input logic                         shadow_scrub_read,
-    input logic                         copy_check_valid,
-    input logic [FILTERS-1:0][HASHES-1:0] copy_check_fail,
-    input logic                         shadow_check_valid,
-    input logic [FILTERS-1:0][HASHES-1:0] shadow_check_fail,
+    input logic                                     scrub_active,
+    input logic [WORD_ADDRESS_BITS-1:0]             scrub_word,
+    input logic                                     copy_idle,
+    input logic                                     shadow_scrub_read,
+    input logic                                     copy_check_valid,
+    input logic [          FILTERS-1:0][HASHES-1:0] copy_check_fail,
+    input logic                                     shadow_check_valid,
+    input logic [          FILTERS-1:0][HASHES-1:0] shadow_check_fail,
 
     // Visit reads in flight and the scrub's visit state
     input logic [2:0]                        copy_read_valid,
@@ -30,25 +30,25 @@ module dmsn_bloom_scrub_formal
     input logic                              scrub_copy_seen,
     input logic                              scrub_shadow_seen,
 
-    input logic                                                   op_valid_s1,
-    input filter_t                                                filter_s1,
-    input logic [HASHES-1:0][WORD_ADDRESS_BITS-1:0]               word_s1,
-    input logic [HASHES-1:0]                                      written_next,
-    input logic [HASHES-1:0][FILTER_WORD_BITS-1:0]                source,
+    input logic op_valid_s1,
+    input filter_t filter_s1,
+    input logic [HASHES-1:0][WORD_ADDRESS_BITS-1:0] word_s1,
+    input logic [HASHES-1:0] written_next,
+    input logic [HASHES-1:0][FILTER_WORD_BITS-1:0] source,
     input logic [FILTERS-1:0][HASHES-1:0][FILTER_STORED_BITS-1:0] shadow_a_read_data,
     input logic [FILTERS-1:0][HASHES-1:0][FILTER_STORED_BITS-1:0] shadow_b_read_data,
-    input logic [HASHES-1:0]                                      written_s2,
-    input filter_t                                                filter_s2,
-    input logic [HASHES-1:0][WORD_ADDRESS_BITS-1:0]               word_s2,
-    input logic [HASHES-1:0][FILTER_STORED_BITS-1:0]              data_s2,
-    input logic [HASHES-1:0]                                      written_s3,
-    input filter_t                                                filter_s3,
-    input logic [HASHES-1:0][WORD_ADDRESS_BITS-1:0]               word_s3,
-    input logic [HASHES-1:0][FILTER_STORED_BITS-1:0]              data_s3,
-    input logic                                                   op_valid_s2,
-    input logic [FILTERS-1:0][HASHES-1:0]                         segment_write_enable,
-    input logic [HASHES-1:0][FILTER_STORED_BITS-1:0]              segment_write_data,
-    input logic                                                   sweep_write
+    input logic [HASHES-1:0] written_s2,
+    input filter_t filter_s2,
+    input logic [HASHES-1:0][WORD_ADDRESS_BITS-1:0] word_s2,
+    input logic [HASHES-1:0][FILTER_STORED_BITS-1:0] data_s2,
+    input logic [HASHES-1:0] written_s3,
+    input filter_t filter_s3,
+    input logic [HASHES-1:0][WORD_ADDRESS_BITS-1:0] word_s3,
+    input logic [HASHES-1:0][FILTER_STORED_BITS-1:0] data_s3,
+    input logic op_valid_s2,
+    input logic [FILTERS-1:0][HASHES-1:0] segment_write_enable,
+    input logic [HASHES-1:0][FILTER_STORED_BITS-1:0] segment_write_data,
+    input logic sweep_write
 );
 
   localparam int WORDS = 1 << WORD_ADDRESS_BITS;
@@ -74,7 +74,7 @@ module dmsn_bloom_scrub_formal
   logic          paused_q;
   logic          visit_scope;
   word_address_t pointer_q;
-  count_t        idle_count_q [WORDS];
+  count_t        idle_count_q   [WORDS];
   count_t        visit_cost_q;
   logic          visit_ok;
 
@@ -166,7 +166,7 @@ module dmsn_bloom_scrub_formal
     for (int stage = 0; stage < 2; stage++) begin
       shadow_at[stage] = shadow_read_valid[stage] && shadow_read_word[stage] == scrub_word;
     end
-    steady = (scrub_word == pointer_q);
+    steady   = (scrub_word == pointer_q);
 
     reads_ok = scrub_visiting && !scrub_failing;
     if (steady) begin

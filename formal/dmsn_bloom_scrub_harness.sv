@@ -8,16 +8,16 @@ module dmsn_bloom_scrub_harness
     parameter int WORD_ADDRESS_BITS = HASH_BITS - $clog2(FILTER_WORD_BITS),
     parameter int SETTLE_CYCLES     = 4
 ) (
-    input logic                                                     clk,
-    input logic                                                     hash_bloom_valid,
-    input probe_mask_t                                              hash_bloom_window_valid,
-    input logic                                                     scrub_enable,
-    input logic                                                     command_valid,
-    input filter_write_t                                            command,
-    input logic [FILTERS-1:0][HASHES-1:0][FILTER_STORED_BITS-1:0]   shadow_a_read_data,
-    input logic [FILTERS-1:0][HASHES-1:0][FILTER_STORED_BITS-1:0]   shadow_b_read_data,
-    input logic [FILTERS-1:0][HASHES-1:0]                           copy_fail,
-    input logic [FILTERS-1:0][HASHES-1:0]                           shadow_fail
+    input logic                                                            clk,
+    input logic                                                            hash_bloom_valid,
+    input probe_mask_t                                                     hash_bloom_window_valid,
+    input logic                                                            scrub_enable,
+    input logic                                                            command_valid,
+    input filter_write_t                                                   command,
+    input logic          [FILTERS-1:0][HASHES-1:0][FILTER_STORED_BITS-1:0] shadow_a_read_data,
+    input logic          [FILTERS-1:0][HASHES-1:0][FILTER_STORED_BITS-1:0] shadow_b_read_data,
+    input logic          [FILTERS-1:0][HASHES-1:0]                         copy_fail,
+    input logic          [FILTERS-1:0][HASHES-1:0]                         shadow_fail
 );
 
   localparam int WORDS = 1 << WORD_ADDRESS_BITS;
@@ -42,49 +42,49 @@ module dmsn_bloom_scrub_harness
   // Units
   // ==========================================================================
 
-  logic                                                    bloom_init_done;
-  logic                                                    bloom_command_write_ready;
-  logic                                                    bloom_command_set_done;
-  logic                                                    bloom_command_set_failed;
-  filter_flags_t                                           bloom_family;
-  filter_flags_t                                           bloom_holds;
-  filter_flags_t                                           filter_clearing;
-  logic                                                    scrub_active;
-  word_address_t                                           scrub_word;
-  logic                                                    repair_valid;
-  filter_t                                                 repair_filter;
-  logic          [HASHES-1:0]                              repair_segments;
-  logic          [HASHES-1:0]                              repair_copy_failed;
-  logic                                                    repair_ready;
-  logic                                                    repair_result_valid;
-  filter_t                                                 repair_result_filter;
-  logic          [HASHES-1:0]                              repair_result_hard;
-  logic                                                    shadow_scrub_read;
-  logic          [FILTERS-1:0][HASHES-1:0]                 shadow_read_enable;
-  word_address_t [HASHES-1:0]                              shadow_read_address;
-  logic          [FILTERS-1:0][HASHES-1:0]                 segment_write_enable;
-  word_address_t [HASHES-1:0]                              segment_write_address;
-  logic          [HASHES-1:0][FILTER_STORED_BITS-1:0]      segment_write_data;
-  parity_event_t                                           write_parity_event;
-  logic          [COUNT_STEP_BITS-1:0]                     write_repairs;
-  logic          [COUNT_STEP_BITS-1:0]                     write_hard;
-  logic                                                    scrub_hard_valid;
-  filter_t                                                 scrub_hard_filter;
-  logic          [HASHES-1:0]                              scrub_hard_segments;
-  logic                                                    scrub_pass_done;
+  logic                                                        bloom_init_done;
+  logic                                                        bloom_command_write_ready;
+  logic                                                        bloom_command_set_done;
+  logic                                                        bloom_command_set_failed;
+  filter_flags_t                                               bloom_family;
+  filter_flags_t                                               bloom_holds;
+  filter_flags_t                                               filter_clearing;
+  logic                                                        scrub_active;
+  word_address_t                                               scrub_word;
+  logic                                                        repair_valid;
+  filter_t                                                     repair_filter;
+  logic          [         HASHES-1:0]                         repair_segments;
+  logic          [         HASHES-1:0]                         repair_copy_failed;
+  logic                                                        repair_ready;
+  logic                                                        repair_result_valid;
+  filter_t                                                     repair_result_filter;
+  logic          [         HASHES-1:0]                         repair_result_hard;
+  logic                                                        shadow_scrub_read;
+  logic          [        FILTERS-1:0][            HASHES-1:0] shadow_read_enable;
+  word_address_t [         HASHES-1:0]                         shadow_read_address;
+  logic          [        FILTERS-1:0][            HASHES-1:0] segment_write_enable;
+  word_address_t [         HASHES-1:0]                         segment_write_address;
+  logic          [         HASHES-1:0][FILTER_STORED_BITS-1:0] segment_write_data;
+  parity_event_t                                               write_parity_event;
+  logic          [COUNT_STEP_BITS-1:0]                         write_repairs;
+  logic          [COUNT_STEP_BITS-1:0]                         write_hard;
+  logic                                                        scrub_hard_valid;
+  filter_t                                                     scrub_hard_filter;
+  logic          [         HASHES-1:0]                         scrub_hard_segments;
+  logic                                                        scrub_pass_done;
 
-  logic                                                    copy_check_valid;
-  word_address_t                                           copy_check_word;
-  logic                                                    shadow_check_valid;
-  word_address_t                                           shadow_check_word;
-  logic          [2:0]                                     copy_read_q;
-  word_address_t [2:0]                                     copy_word_q;
-  logic                                                    shadow_read_q;
-  word_address_t [1:0]                                     shadow_word_q;
+  logic                                                        copy_check_valid;
+  word_address_t                                               copy_check_word;
+  logic                                                        shadow_check_valid;
+  word_address_t                                               shadow_check_word;
+  logic          [                2:0]                         copy_read_q;
+  word_address_t [                2:0]                         copy_word_q;
+  logic                                                        shadow_read_q;
+  word_address_t [                1:0]                         shadow_word_q;
 
   // Idle read cycles as in dmsn_bloom. A beat with no byte to probe leaves
   // the read ports to the scrub.
-  logic                                                    probe_any;
+  logic                                                        probe_any;
 
   assign probe_any = hash_bloom_valid && (hash_bloom_window_valid != '0);
 
@@ -265,7 +265,8 @@ module dmsn_bloom_scrub_harness
       cover_visit_bound : cover (u_formal.idle_count_q[0] == u_formal.VISIT_BOUND);
       cover_idle_empty_beat : cover (u_formal.idle && hash_bloom_valid);
       cover_resume : cover (u_formal.paused_q && scrub_active && scrub_pass_done);
-      cover_forward : cover (u_write.op_valid_s1 && u_write.written_s2 != '0
+      cover_forward :
+      cover (u_write.op_valid_s1 && u_write.written_s2 != '0
                              && u_write.filter_s2 == u_write.filter_s1
                              && u_write.word_s2[0] == u_write.word_s1[0]);
     end

@@ -13,19 +13,19 @@ module dmsn_reassembly_formal
     input logic          hold_create,
     input hole_t         free_entry,
 
-    input logic                     line_take,
-    input held_line_t               line_take_index,
-    input logic                     line_available,
-    input logic                     line_give,
-    input held_line_t               line_give_index,
-    input held_descriptor_t         descriptor_take_index,
-    input logic                     descriptor_available,
-    input logic                     descriptor_give,
-    input held_descriptor_t         descriptor_give_index,
-    input logic [HELD_LINE_BITS:0]  lines_free,
-    input logic [HELD_LINE_BITS:0]  lines_reserved,
-    input logic [HELD_LINE_BITS:0]  lines_in_use,
-    input logic [DESCRIPTOR_BITS:0] descriptors_in_use,
+    input logic                                 line_take,
+    input held_line_t                           line_take_index,
+    input logic                                 line_available,
+    input logic                                 line_give,
+    input held_line_t                           line_give_index,
+    input held_descriptor_t                     descriptor_take_index,
+    input logic                                 descriptor_available,
+    input logic                                 descriptor_give,
+    input held_descriptor_t                     descriptor_give_index,
+    input logic             [ HELD_LINE_BITS:0] lines_free,
+    input logic             [ HELD_LINE_BITS:0] lines_reserved,
+    input logic             [ HELD_LINE_BITS:0] lines_in_use,
+    input logic             [DESCRIPTOR_BITS:0] descriptors_in_use,
 
     input logic       [HELD_LINE_BITS:0] line_fresh,
     input logic       [HELD_LINE_BITS:0] line_stored,
@@ -34,7 +34,7 @@ module dmsn_reassembly_formal
     input held_line_t                    line_landing_index,
     input logic                          line_head_valid,
     input held_line_t                    line_head,
-    input held_line_t                    line_list               [HELD_LINES],
+    input held_line_t                    line_list         [HELD_LINES],
 
     input logic             [DESCRIPTOR_BITS:0] descriptor_fresh,
     input logic             [DESCRIPTOR_BITS:0] descriptor_stored,
@@ -118,15 +118,19 @@ module dmsn_reassembly_formal
   // charge exactly what is owned
   assign line_count_ok = (ALL_LINES - line_fresh + line_stored
                           + line_count_t'(line_landing || line_head_valid)
-                          == ALL_LINES - line_count_t'($countones(line_owned_q)))
-                      && (lines_in_use == line_count_t'($countones(line_owned_q)))
-                      && (lines_free + lines_reserved + lines_in_use == ALL_LINES);
+                          == ALL_LINES - line_count_t'($countones(
+      line_owned_q
+  ))) && (lines_in_use == line_count_t'($countones(
+      line_owned_q
+  ))) && (lines_free + lines_reserved + lines_in_use == ALL_LINES);
   assign descriptor_count_ok = (ALL_DESCRIPTORS - descriptor_fresh + descriptor_stored
                                 + descriptor_count_t'(descriptor_landing || descriptor_head_valid)
                                 == ALL_DESCRIPTORS
-                                   - descriptor_count_t'($countones(descriptor_owned_q)))
-                            && (descriptors_in_use
-                                == descriptor_count_t'($countones(descriptor_owned_q)));
+                                   - descriptor_count_t'($countones(
+      descriptor_owned_q
+  ))) && (descriptors_in_use == descriptor_count_t'($countones(
+      descriptor_owned_q
+  )));
 
   // No member of a free list is owned
   always_comb begin
@@ -137,7 +141,7 @@ module dmsn_reassembly_formal
       if ((line_count_t'(index) >= line_fresh) && line_owned_q[index]) begin
         line_exclusive_ok = 1'b0;
       end
-      line = line_list[held_line_t'(line_read_pointer + held_line_t'(index))];
+      line = line_list[held_line_t'(line_read_pointer+held_line_t'(index))];
       if ((line_count_t'(index) < line_stored) && line_owned_q[line]) begin
         line_exclusive_ok = 1'b0;
       end
@@ -172,17 +176,17 @@ module dmsn_reassembly_formal
   // sideband it was held with. A descriptor is returned before its last beat
   // leaves, and no hold is taken while the reader is busy, so its record
   // stays intact until its segment has left.
-  hole_t     descriptor_entry_q  [HELD_DESCRIPTORS];
-  order_t    descriptor_order_q  [HELD_DESCRIPTORS];
-  tuser_in_t descriptor_user_q   [HELD_DESCRIPTORS];
+  hole_t                            descriptor_entry_q[HELD_DESCRIPTORS];
+  order_t                           descriptor_order_q[HELD_DESCRIPTORS];
+  tuser_in_t                        descriptor_user_q [HELD_DESCRIPTORS];
   logic      [HELD_DESCRIPTORS-1:0] descriptor_live_q;
-  order_t    held_count_q        [HOLE_ENTRIES];
-  order_t    sent_count_q        [HOLE_ENTRIES];
-  logic      in_segment_q;
-  logic      segment_start;
-  hole_t     hold_entry;
-  order_t    sent_count;
-  order_t    held_count;
+  order_t                           held_count_q      [    HOLE_ENTRIES];
+  order_t                           sent_count_q      [    HOLE_ENTRIES];
+  logic                             in_segment_q;
+  logic                             segment_start;
+  hole_t                            hold_entry;
+  order_t                           sent_count;
+  order_t                           held_count;
 
   assign segment_start = release_accept && !in_segment_q;
   assign hold_entry = hold_create ? free_entry : hold.entry;
@@ -249,8 +253,7 @@ module dmsn_reassembly_formal
 
   // The next segment of the entry leaves, and the last leaves with the list
   assign order_ok = !segment_start || (reader_busy && (sent_count < held_count) && expected_found);
-  assign release_once_ok = !reader_done
-                         || (sent_count + order_t'(segment_start) == held_count);
+  assign release_once_ok = !reader_done || (sent_count + order_t'(segment_start) == held_count);
 
   // ==========================================================================
   // Reserve

@@ -5,23 +5,23 @@
 module dmsn_reassembly_harness
   import dmsn_pkg::*;
 (
-    input logic                       clk,
-    input logic                       port_accept,
-    input logic                       port_last,
-    input logic                       found_holding,
-    input logic                       divert,
-    input hold_request_t              hold,
-    input logic [BEAT_BITS-1:0]       write_data,
-    input logic [BEAT_COUNT_BITS-1:0] write_count,
-    input length_t                    write_length,
-    input logic                       write_cut,
-    input seq_t                       write_tcp_end,
-    input logic                       release_choice,
-    input release_request_t           release_request,
-    input logic                       quiet,
-    input logic                       release_ready,
-    input logic                       reassembly_enable,
-    input logic [31:0]                hold_limit
+    input logic                                   clk,
+    input logic                                   port_accept,
+    input logic                                   port_last,
+    input logic                                   found_holding,
+    input logic                                   divert,
+    input hold_request_t                          hold,
+    input logic             [      BEAT_BITS-1:0] write_data,
+    input logic             [BEAT_COUNT_BITS-1:0] write_count,
+    input length_t                                write_length,
+    input logic                                   write_cut,
+    input seq_t                                   write_tcp_end,
+    input logic                                   release_choice,
+    input release_request_t                       release_request,
+    input logic                                   quiet,
+    input logic                                   release_ready,
+    input logic                                   reassembly_enable,
+    input logic             [               31:0] hold_limit
 );
 
   localparam int BYTE_COUNT_BITS = $clog2(LARGEST_PACKET + 1);
@@ -97,49 +97,49 @@ module dmsn_reassembly_harness
   );
 
   dmsn_reassembly_formal u_formal (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .hold_valid               (hold_valid),
-      .hold                     (hold),
-      .hold_create              (u_reassembly.hold_create),
-      .free_entry               (u_reassembly.free_entry),
-      .line_take                (u_reassembly.opens_line),
-      .line_take_index          (u_reassembly.free_line),
-      .line_available           (u_reassembly.line_available),
-      .line_give                (u_reassembly.line_give),
-      .line_give_index          (u_reassembly.line_give_index),
-      .descriptor_take_index    (u_reassembly.descriptor_index),
-      .descriptor_available     (u_reassembly.descriptor_available),
-      .descriptor_give          (u_reassembly.descriptor_give),
-      .descriptor_give_index    (u_reassembly.descriptor_give_index),
-      .lines_free               (u_reassembly.lines_free_q),
-      .lines_reserved           (u_reassembly.lines_reserved_q),
-      .lines_in_use             (u_reassembly.lines_in_use_q),
-      .descriptors_in_use       (u_reassembly.descriptors_in_use_q),
-      .line_fresh               (u_reassembly.u_free_lines.fresh_q),
-      .line_stored              (u_reassembly.u_free_lines.stored_q),
-      .line_read_pointer        (u_reassembly.u_free_lines.read_pointer_q),
-      .line_landing             (u_reassembly.u_free_lines.landing_q),
-      .line_landing_index       (u_reassembly.u_free_lines.read_data),
-      .line_head_valid          (u_reassembly.u_free_lines.head_valid_q),
-      .line_head                (u_reassembly.u_free_lines.head_q),
-      .line_list                (u_reassembly.u_free_lines.u_ram.g_flops.memory),
-      .descriptor_fresh         (u_reassembly.u_free_descriptors.fresh_q),
-      .descriptor_stored        (u_reassembly.u_free_descriptors.stored_q),
-      .descriptor_read_pointer  (u_reassembly.u_free_descriptors.read_pointer_q),
-      .descriptor_landing       (u_reassembly.u_free_descriptors.landing_q),
-      .descriptor_landing_index (u_reassembly.u_free_descriptors.read_data),
-      .descriptor_head_valid    (u_reassembly.u_free_descriptors.head_valid_q),
-      .descriptor_head          (u_reassembly.u_free_descriptors.head_q),
-      .descriptor_list          (u_reassembly.u_free_descriptors.u_ram.g_flops.memory),
-      .entry_valid              (u_reassembly.entry_valid_q),
-      .entry_releasing          (u_reassembly.entry_releasing_q),
-      .reader_busy              (u_reassembly.reader_busy_q),
-      .reader_entry             (u_reassembly.reader_entry_q),
-      .reader_done              (u_reassembly.reader_done),
-      .release_valid            (offer_valid),
-      .release_ready            (release_ready),
-      .release_beat             (offer_beat)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .hold_valid              (hold_valid),
+      .hold                    (hold),
+      .hold_create             (u_reassembly.hold_create),
+      .free_entry              (u_reassembly.free_entry),
+      .line_take               (u_reassembly.opens_line),
+      .line_take_index         (u_reassembly.free_line),
+      .line_available          (u_reassembly.line_available),
+      .line_give               (u_reassembly.line_give),
+      .line_give_index         (u_reassembly.line_give_index),
+      .descriptor_take_index   (u_reassembly.descriptor_index),
+      .descriptor_available    (u_reassembly.descriptor_available),
+      .descriptor_give         (u_reassembly.descriptor_give),
+      .descriptor_give_index   (u_reassembly.descriptor_give_index),
+      .lines_free              (u_reassembly.lines_free_q),
+      .lines_reserved          (u_reassembly.lines_reserved_q),
+      .lines_in_use            (u_reassembly.lines_in_use_q),
+      .descriptors_in_use      (u_reassembly.descriptors_in_use_q),
+      .line_fresh              (u_reassembly.u_free_lines.fresh_q),
+      .line_stored             (u_reassembly.u_free_lines.stored_q),
+      .line_read_pointer       (u_reassembly.u_free_lines.read_pointer_q),
+      .line_landing            (u_reassembly.u_free_lines.landing_q),
+      .line_landing_index      (u_reassembly.u_free_lines.read_data),
+      .line_head_valid         (u_reassembly.u_free_lines.head_valid_q),
+      .line_head               (u_reassembly.u_free_lines.head_q),
+      .line_list               (u_reassembly.u_free_lines.u_ram.g_flops.memory),
+      .descriptor_fresh        (u_reassembly.u_free_descriptors.fresh_q),
+      .descriptor_stored       (u_reassembly.u_free_descriptors.stored_q),
+      .descriptor_read_pointer (u_reassembly.u_free_descriptors.read_pointer_q),
+      .descriptor_landing      (u_reassembly.u_free_descriptors.landing_q),
+      .descriptor_landing_index(u_reassembly.u_free_descriptors.read_data),
+      .descriptor_head_valid   (u_reassembly.u_free_descriptors.head_valid_q),
+      .descriptor_head         (u_reassembly.u_free_descriptors.head_q),
+      .descriptor_list         (u_reassembly.u_free_descriptors.u_ram.g_flops.memory),
+      .entry_valid             (u_reassembly.entry_valid_q),
+      .entry_releasing         (u_reassembly.entry_releasing_q),
+      .reader_busy             (u_reassembly.reader_busy_q),
+      .reader_entry            (u_reassembly.reader_entry_q),
+      .reader_done             (u_reassembly.reader_done),
+      .release_valid           (offer_valid),
+      .release_ready           (release_ready),
+      .release_beat            (offer_beat)
   );
 
   // ==========================================================================
@@ -238,11 +238,10 @@ module dmsn_reassembly_harness
 
   always_comb begin
     unique case (hold.op)
-      HOLE_HOLD:        hold_allowed = hold.found ? (entry_holding && found_s3 && room_append)
-                                                  : room_new;
-      HOLE_JOIN:        hold_allowed = entry_releasing;
+      HOLE_HOLD: hold_allowed = hold.found ? (entry_holding && found_s3 && room_append) : room_new;
+      HOLE_JOIN: hold_allowed = entry_releasing;
       HOLE_REFUSE_JOIN: hold_allowed = entry_holding && found_s3;
-      default:          hold_allowed = 1'b0;
+      default: hold_allowed = 1'b0;
     endcase
   end
 
@@ -306,8 +305,7 @@ module dmsn_reassembly_harness
       cover_second_line : cover (u_reassembly.opens_line && (u_reassembly.current_lines != '0));
       cover_fill_done : cover (u_reassembly.reader_done && offer_beat.fill);
       cover_flush_done : cover (u_reassembly.reader_done && !offer_beat.fill);
-      cover_descriptor_reused :
-      cover (hold_valid && !u_reassembly.u_free_descriptors.fresh);
+      cover_descriptor_reused : cover (hold_valid && !u_reassembly.u_free_descriptors.fresh);
       cover_two_segments_released :
       cover (release_accept && offer_beat.last && !u_reassembly.reader_done
              && (u_formal.sent_count_q[u_reassembly.reader_entry_q] != '0));

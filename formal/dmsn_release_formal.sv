@@ -13,72 +13,72 @@ module dmsn_release_formal
     parameter int OUT_BEAT_BITS = BEAT_BITS + BEAT_BYTES + 1 + TUSER_OUT_BITS + BEAT_COUNT_BITS,
     parameter bit CHECK_SLOT_RAM = 1'b0
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 tracker_release_valid,
-    input reorder_write_t       tracker_release_write,
-    input logic                 release_tracker_drain_valid,
-    input entry_t               release_tracker_drain_entry,
-    input logic           [2:0] release_tracker_drain_pair,
-    input logic                 release_tracker_free_valid,
-    input entry_t               release_tracker_free_entry,
-    input logic                 reorder_egress_report_valid,
-    input match_count_t         reorder_egress_report_count,
-    input logic                 reorder_egress_report_overflow,
-    input tag_t                 reorder_egress_report_tag,
-    input logic                 egress_reorder_report_done,
-    input logic                 m_axis_tvalid,
-    input logic                 m_axis_tready,
-    input logic                 m_axis_tlast,
-    input tuser_out_t           m_axis_tuser,
-    input logic                 head_pop,
-    input slot_index_t          head_slot,
-    input logic                 update_valid,
-    input logic                 update_report,
-    input logic           [1:0] report_ready,
-    input logic                 capture,
-    input tag_t                 capture_tag,
-    input tuser_in_t            capture_user,
-    input logic                 report_setup,
-    input tag_t                 head_tag,
+    input logic clk,
+    input logic rst_n,
+    input logic tracker_release_valid,
+    input reorder_write_t tracker_release_write,
+    input logic release_tracker_drain_valid,
+    input entry_t release_tracker_drain_entry,
+    input logic [2:0] release_tracker_drain_pair,
+    input logic release_tracker_free_valid,
+    input entry_t release_tracker_free_entry,
+    input logic reorder_egress_report_valid,
+    input match_count_t reorder_egress_report_count,
+    input logic reorder_egress_report_overflow,
+    input tag_t reorder_egress_report_tag,
+    input logic egress_reorder_report_done,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic m_axis_tlast,
+    input tuser_out_t m_axis_tuser,
+    input logic head_pop,
+    input slot_index_t head_slot,
+    input logic update_valid,
+    input logic update_report,
+    input logic [1:0] report_ready,
+    input logic capture,
+    input tag_t capture_tag,
+    input tuser_in_t capture_user,
+    input logic report_setup,
+    input tag_t head_tag,
     input logic [REORDER_ENTRIES-1:0] slot_valid,
-    input slot_index_t                fetch_slot,
-    input logic                       fetch_pending,
-    input slot_index_t                fetch_pending_slot,
-    input logic  [SLOT_DATA_BITS-1:0] fetch_data,
-    input logic                 [2:0] prefetch_count,
-    input logic                 [1:0] prefetch_read,
-    input logic                 [1:0] prefetch_write,
-    input logic  [ PREFETCH_BITS-1:0] prefetch_item      [4],
-    input logic                       head_valid,
-    input logic                 [2:0] head_pair,
-    input logic                 [1:0] op_valid,
-    input logic                 [1:0] op_free,
-    input entry_t               [1:0] op_entry,
-    input logic            [1:0][1:0] op_count,
-    input logic                 [1:0] op_more,
-    input logic                 [1:0] op_close,
-    input tag_t                 [1:0] op_tag,
-    input logic                 [1:0] report_closed,
-    input logic                       retire_report,
-    input logic                       egress_report,
-    input match_count_t         [1:0] report_count,
-    input logic                 [1:0] report_overflow,
-    input tag_t                 [1:0] report_tag,
-    input logic                       egress_head_valid,
-    input logic                       egress_ended,
-    input logic                       report_active,
-    input tuser_in_t                  head_user,
-    input tuser_in_t                  report_user,
-    input logic                 [2:0] pipe_valid,
-    input logic                 [2:0] pipe_last,
-    input tuser_out_t           [2:0] pipe_user,
-    input logic                 [3:0] out_count,
-    input logic                 [2:0] out_read,
-    input logic                 [2:0] out_write,
-    input logic   [OUT_BEAT_BITS-1:0] out_item           [8],
-    input logic                 [3:0] out_credit,
-    input logic  [SLOT_DATA_BITS-1:0] slot_memory        [REORDER_ENTRIES]
+    input slot_index_t fetch_slot,
+    input logic fetch_pending,
+    input slot_index_t fetch_pending_slot,
+    input logic [SLOT_DATA_BITS-1:0] fetch_data,
+    input logic [2:0] prefetch_count,
+    input logic [1:0] prefetch_read,
+    input logic [1:0] prefetch_write,
+    input logic [PREFETCH_BITS-1:0] prefetch_item[4],
+    input logic head_valid,
+    input logic [2:0] head_pair,
+    input logic [1:0] op_valid,
+    input logic [1:0] op_free,
+    input entry_t [1:0] op_entry,
+    input logic [1:0][1:0] op_count,
+    input logic [1:0] op_more,
+    input logic [1:0] op_close,
+    input tag_t [1:0] op_tag,
+    input logic [1:0] report_closed,
+    input logic retire_report,
+    input logic egress_report,
+    input match_count_t [1:0] report_count,
+    input logic [1:0] report_overflow,
+    input tag_t [1:0] report_tag,
+    input logic egress_head_valid,
+    input logic egress_ended,
+    input logic report_active,
+    input tuser_in_t head_user,
+    input tuser_in_t report_user,
+    input logic [2:0] pipe_valid,
+    input logic [2:0] pipe_last,
+    input tuser_out_t [2:0] pipe_user,
+    input logic [3:0] out_count,
+    input logic [2:0] out_read,
+    input logic [2:0] out_write,
+    input logic [OUT_BEAT_BITS-1:0] out_item[8],
+    input logic [3:0] out_credit,
+    input logic [SLOT_DATA_BITS-1:0] slot_memory[REORDER_ENTRIES]
 );
 
   localparam int SUM_BITS = MATCH_COUNT_BITS + 1;
@@ -343,14 +343,14 @@ module dmsn_release_formal
   // prefetch queue or in the RAM read, in slot order. Every other written
   // slot still has its valid bit. These terms close the induction of the
   // slot properties.
-  logic [REORDER_ENTRIES-1:0] slot_state_ok;
-  logic [REORDER_ENTRIES-1:0] stored_ok;
-  logic [              3:0] queue_ok;
-  logic                     fetch_ok;
-  logic                     pair_ok;
-  logic [TRACKER_ENTRIES-1:0] owed_ok;
-  logic [              3:0] in_fetch;
-  slot_copy_t               fetch_copy;
+  logic       [REORDER_ENTRIES-1:0] slot_state_ok;
+  logic       [REORDER_ENTRIES-1:0] stored_ok;
+  logic       [                3:0] queue_ok;
+  logic                             fetch_ok;
+  logic                             pair_ok;
+  logic       [TRACKER_ENTRIES-1:0] owed_ok;
+  logic       [                3:0] in_fetch;
+  slot_copy_t                       fetch_copy;
 
   function automatic logic holds_slot(input slot_copy_t data, input slot_index_t slot);
     return (data.last == slot_last_q[slot]) && (data.tag == slot_tag_q[slot])
@@ -368,21 +368,26 @@ module dmsn_release_formal
     assign slot_state_ok[slot] = (written_q[slot] == (slot_valid[slot] || fetched_here))
                               && !(slot_valid[slot] && fetched_here);
     // The slot RAM is read only where it is built from flops
-    assign stored_ok[slot] = !CHECK_SLOT_RAM || !slot_valid[slot]
-        || holds_slot(slot_copy_t'(slot_memory[slot]), slot_index_t'(slot));
+    assign stored_ok[slot] = !CHECK_SLOT_RAM || !slot_valid[slot] || holds_slot(
+        slot_copy_t'(slot_memory[slot]), slot_index_t'(slot)
+    );
   end
 
   for (genvar item = 0; item < 4; item++) begin : g_queue
     prefetch_copy_t entry;
-    assign entry = prefetch_copy_t'(prefetch_item[2'(prefetch_read + 2'(item))]);
+    assign entry = prefetch_copy_t'(prefetch_item[2'(prefetch_read+2'(item))]);
     assign queue_ok[item] = !(3'(item) < prefetch_count)
-        || ((entry.slot == retire_q + slot_index_t'(item)) && holds_slot(entry.data, entry.slot));
+        || ((entry.slot == retire_q + slot_index_t'(item)) && holds_slot(
+        entry.data, entry.slot
+    ));
   end
 
   assign fetch_ok = (in_fetch <= 4'd4) && (fetch_slot == retire_q + slot_index_t'(in_fetch))
       && (prefetch_write == prefetch_read + 2'(prefetch_count))
       && (!fetch_pending || ((fetch_pending_slot == retire_q + slot_index_t'(prefetch_count))
-                             && holds_slot(fetch_copy, fetch_pending_slot)));
+                             && holds_slot(
+      fetch_copy, fetch_pending_slot
+  )));
 
   // The pair being retired lies within the head's kept matches
   assign pair_ok = head_valid ? (head_pair <= PAIR_BITS'(retire_kept == '0 ? '0
@@ -409,7 +414,7 @@ module dmsn_release_formal
 
   typedef logic [ACCUMULATED_BITS-1:0] accumulated_t;
 
-  logic         [1:0] op_here        [2];
+  logic         [1:0] op_here     [2];
   accumulated_t [1:0] accumulated;
   logic         [1:0] flagged;
   logic         [1:0] closing;
@@ -422,8 +427,7 @@ module dmsn_release_formal
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       op_here[r][1] = op_valid[1] && (update_report == 1'(r));
-      op_here[r][0] = op_valid[0]
-                    && ((update_report ^ (op_valid[1] && op_close[1])) == 1'(r));
+      op_here[r][0] = op_valid[0] && ((update_report ^ (op_valid[1] && op_close[1])) == 1'(r));
       accumulated[r] = accumulated_t'(report_count[r]);
       flagged[r] = report_overflow[r];
       closing[r] = 1'b0;
@@ -466,10 +470,9 @@ module dmsn_release_formal
               && (report_overflow[slot] == expect_q[i].overflow)
               && (report_tag[slot] == expect_q[i].tag);
         end else begin
-          reports_ok = reports_ok && closing[slot]
-              && (capped(accumulated[slot]) == expect_q[i].count)
-              && (flagged[slot] == expect_q[i].overflow)
-              && (closing_tag[slot] == expect_q[i].tag);
+          reports_ok = reports_ok && closing[slot] &&
+              (capped(accumulated[slot]) == expect_q[i].count) &&
+              (flagged[slot] == expect_q[i].overflow) && (closing_tag[slot] == expect_q[i].tag);
         end
       end
     end
@@ -479,10 +482,10 @@ module dmsn_release_formal
     if (expect_count_q == 2) begin
       reports_ok = reports_ok && (head_pair == '0) && (sum_q == '0) && !more_q;
     end else begin
-      reports_ok = reports_ok && !report_ready[open_slot] && !closing[open_slot]
-          && (capped(accumulated[open_slot]) == capped(open_sum))
-          && (flagged[open_slot] == (more_q || (open_sum > accumulated_t'(REPORT_CAP))))
-          && (sum_q <= SUM_BITS'(REPORT_CAP + 1));
+      reports_ok = reports_ok && !report_ready[open_slot] && !closing[open_slot] &&
+          (capped(accumulated[open_slot]) == capped(open_sum)) &&
+          (flagged[open_slot] == (more_q || (open_sum > accumulated_t'(REPORT_CAP)))) &&
+          (sum_q <= SUM_BITS'(REPORT_CAP + 1));
     end
 
     // With nothing expected the other slot is idle
@@ -533,11 +536,11 @@ module dmsn_release_formal
   end
 
   always_comb begin
-    tag_t              beat_tag;
-    logic              reporting;
-    logic              trailing;
-    logic [TAG_BITS:0] lasts;
-    beat_copy_t        queued;
+    tag_t                    beat_tag;
+    logic                    reporting;
+    logic                    trailing;
+    logic       [TAG_BITS:0] lasts;
+    beat_copy_t              queued;
     beats_ok = (unsent_q <= (TAG_BITS + 1)'(TAGS))
         && (capture_next_q == out_tag_q + tag_t'(unsent_q))
         && (out_count <= 4'd8) && (out_write == out_read + 3'(out_count))
@@ -551,7 +554,7 @@ module dmsn_release_formal
       logic       present;
       logic       last;
       tuser_out_t user;
-      queued = beat_copy_t'(out_item[3'(out_read + 3'(item))]);
+      queued = beat_copy_t'(out_item[3'(out_read+3'(item))]);
       if (item < 8) begin
         present = (4'(item) < out_count);
         last    = queued.last;
@@ -716,73 +719,75 @@ endmodule
 
 `ifndef FORMAL
 bind dmsn_release dmsn_release_formal u_release_formal (
-    .clk                           (clk),
-    .rst_n                         (rst_n),
-    .tracker_release_valid         (tracker_release_valid),
-    .tracker_release_write         (tracker_release_write),
-    .release_tracker_drain_valid   (release_tracker_drain_valid),
-    .release_tracker_drain_entry   (release_tracker_drain_entry),
-    .release_tracker_drain_pair    (release_tracker_drain_pair),
-    .release_tracker_free_valid    (release_tracker_free_valid),
-    .release_tracker_free_entry    (release_tracker_free_entry),
-    .reorder_egress_report_valid   (reorder_egress_report_valid),
-    .reorder_egress_report_count   (reorder_egress_report_count),
+    .clk(clk),
+    .rst_n(rst_n),
+    .tracker_release_valid(tracker_release_valid),
+    .tracker_release_write(tracker_release_write),
+    .release_tracker_drain_valid(release_tracker_drain_valid),
+    .release_tracker_drain_entry(release_tracker_drain_entry),
+    .release_tracker_drain_pair(release_tracker_drain_pair),
+    .release_tracker_free_valid(release_tracker_free_valid),
+    .release_tracker_free_entry(release_tracker_free_entry),
+    .reorder_egress_report_valid(reorder_egress_report_valid),
+    .reorder_egress_report_count(reorder_egress_report_count),
     .reorder_egress_report_overflow(reorder_egress_report_overflow),
-    .reorder_egress_report_tag     (reorder_egress_report_tag),
-    .egress_reorder_report_done    (egress_reorder_report_done),
-    .m_axis_tvalid                 (m_axis_tvalid),
-    .m_axis_tready                 (m_axis_tready),
-    .m_axis_tlast                  (m_axis_tlast),
-    .m_axis_tuser                  (m_axis_tuser),
-    .head_pop                      (u_reorder.head_pop),
-    .head_slot                     (u_reorder.head.slot),
-    .update_valid                  (u_reorder.update_valid),
-    .update_report                 (u_reorder.update_report_q),
-    .report_ready                  (u_reorder.report_ready_q),
-    .capture                       (u_egress.capture),
-    .capture_tag                   (u_egress.info_tag_q),
-    .capture_user                  (history_release_info.info.user),
-    .report_setup                  (u_egress.report_setup),
-    .head_tag                      (u_egress.head_tag_q),
-    .slot_valid                    (u_reorder.slot_valid_q),
-    .fetch_slot                    (u_reorder.fetch_slot_q),
-    .fetch_pending                 (u_reorder.fetch_s1_q),
-    .fetch_pending_slot            (u_reorder.fetch_slot_s1_q),
-    .fetch_data                    (u_reorder.read_data),
-    .prefetch_count                (u_reorder.prefetch_count),
-    .prefetch_read                 (u_reorder.u_prefetch.read_pointer_q),
-    .prefetch_write                (u_reorder.u_prefetch.write_pointer_q),
-    .prefetch_item                 (u_reorder.u_prefetch.storage_q),
-    .head_valid                    (u_reorder.head_valid),
-    .head_pair                     (u_reorder.pair_q),
-    .op_valid                      (u_reorder.op_valid_q),
-    .op_free                       ({u_reorder.op_q[1].free, u_reorder.op_q[0].free}),
-    .op_entry                      ({u_reorder.op_q[1].entry, u_reorder.op_q[0].entry}),
-    .op_count                      ({u_reorder.op_q[1].count, u_reorder.op_q[0].count}),
-    .op_more                       ({u_reorder.op_q[1].more, u_reorder.op_q[0].more}),
-    .op_close                      ({u_reorder.op_q[1].close, u_reorder.op_q[0].close}),
-    .op_tag                        ({u_reorder.op_q[1].tag, u_reorder.op_q[0].tag}),
-    .report_closed                 (u_reorder.report_closed_q),
-    .retire_report                 (u_reorder.retire_report_q),
-    .egress_report                 (u_reorder.egress_report_q),
-    .report_count                  (u_reorder.report_count_q),
-    .report_overflow               (u_reorder.report_overflow_q),
-    .report_tag                    (u_reorder.report_tag_q),
-    .egress_head_valid             (u_egress.head_valid_q),
-    .egress_ended                  (u_egress.ended_q),
-    .report_active                 (u_egress.report_active_q),
-    .head_user                     (u_egress.user_q),
-    .report_user                   (u_egress.report_user_q),
-    .pipe_valid                    (u_egress.pipe_valid_q),
-    .pipe_last                     ({u_egress.pipe_q[2].beat.last, u_egress.pipe_q[1].beat.last,
-                                     u_egress.pipe_q[0].beat.last}),
-    .pipe_user                     ({u_egress.pipe_q[2].beat.user, u_egress.pipe_q[1].beat.user,
-                                     u_egress.pipe_q[0].beat.user}),
-    .out_count                     (u_egress.u_out.count_q),
-    .out_read                      (u_egress.u_out.read_pointer_q),
-    .out_write                     (u_egress.u_out.write_pointer_q),
-    .out_item                      (u_egress.u_out.storage_q),
-    .out_credit                    (u_egress.credit_q),
-    .slot_memory                   ('{default: '0})
+    .reorder_egress_report_tag(reorder_egress_report_tag),
+    .egress_reorder_report_done(egress_reorder_report_done),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tuser(m_axis_tuser),
+    .head_pop(u_reorder.head_pop),
+    .head_slot(u_reorder.head.slot),
+    .update_valid(u_reorder.update_valid),
+    .update_report(u_reorder.update_report_q),
+    .report_ready(u_reorder.report_ready_q),
+    .capture(u_egress.capture),
+    .capture_tag(u_egress.info_tag_q),
+    .capture_user(history_release_info.info.user),
+    .report_setup(u_egress.report_setup),
+    .head_tag(u_egress.head_tag_q),
+    .slot_valid(u_reorder.slot_valid_q),
+    .fetch_slot(u_reorder.fetch_slot_q),
+    .fetch_pending(u_reorder.fetch_s1_q),
+    .fetch_pending_slot(u_reorder.fetch_slot_s1_q),
+    .fetch_data(u_reorder.read_data),
+    .prefetch_count(u_reorder.prefetch_count),
+    .prefetch_read(u_reorder.u_prefetch.read_pointer_q),
+    .prefetch_write(u_reorder.u_prefetch.write_pointer_q),
+    .prefetch_item(u_reorder.u_prefetch.storage_q),
+    .head_valid(u_reorder.head_valid),
+    .head_pair(u_reorder.pair_q),
+    .op_valid(u_reorder.op_valid_q),
+    .op_free({u_reorder.op_q[1].free, u_reorder.op_q[0].free}),
+    .op_entry({u_reorder.op_q[1].entry, u_reorder.op_q[0].entry}),
+    .op_count({u_reorder.op_q[1].count, u_reorder.op_q[0].count}),
+    .op_more({u_reorder.op_q[1].more, u_reorder.op_q[0].more}),
+    .op_close({u_reorder.op_q[1].close, u_reorder.op_q[0].close}),
+    .op_tag({u_reorder.op_q[1].tag, u_reorder.op_q[0].tag}),
+    .report_closed(u_reorder.report_closed_q),
+    .retire_report(u_reorder.retire_report_q),
+    .egress_report(u_reorder.egress_report_q),
+    .report_count(u_reorder.report_count_q),
+    .report_overflow(u_reorder.report_overflow_q),
+    .report_tag(u_reorder.report_tag_q),
+    .egress_head_valid(u_egress.head_valid_q),
+    .egress_ended(u_egress.ended_q),
+    .report_active(u_egress.report_active_q),
+    .head_user(u_egress.user_q),
+    .report_user(u_egress.report_user_q),
+    .pipe_valid(u_egress.pipe_valid_q),
+    .pipe_last({
+      u_egress.pipe_q[2].beat.last, u_egress.pipe_q[1].beat.last, u_egress.pipe_q[0].beat.last
+    }),
+    .pipe_user({
+      u_egress.pipe_q[2].beat.user, u_egress.pipe_q[1].beat.user, u_egress.pipe_q[0].beat.user
+    }),
+    .out_count(u_egress.u_out.count_q),
+    .out_read(u_egress.u_out.read_pointer_q),
+    .out_write(u_egress.u_out.write_pointer_q),
+    .out_item(u_egress.u_out.storage_q),
+    .out_credit(u_egress.credit_q),
+    .slot_memory('{default: '0})
 );
 `endif

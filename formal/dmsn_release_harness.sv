@@ -37,35 +37,35 @@ module dmsn_release_harness
   // Unit
   // ==========================================================================
 
-  logic                                 tracker_release_valid;
-  reorder_write_t                       tracker_release_write;
-  logic                                 release_tracker_drain_valid;
-  entry_t                               release_tracker_drain_entry;
-  logic           [                2:0] release_tracker_drain_pair;
-  logic                                 release_tracker_free_valid;
-  entry_t                               release_tracker_free_entry;
-  logic                                 release_collector_free;
-  logic                                 ingress_release_start;
-  logic                                 ingress_release_beat_written;
-  tag_t                                 release_history_info_tag;
-  packet_entry_t                        history_release_info;
-  logic                                 release_history_read_valid;
-  line_t                                release_history_read_line;
-  logic           [BEAT_INDEX_BITS-1:0] release_history_read_beat;
-  logic                                 release_ingress_tag_free;
-  logic                                 release_ingress_lines_free_valid;
-  logic           [        LINE_BITS:0] release_ingress_lines_free_count;
-  logic                                 release_ingress_settle_valid;
-  tag_t                                 release_ingress_settle_tag;
-  logic [REPORT_CHARGE_BITS-1:0]        release_ingress_settle_beats;
-  gen_t                                 release_regs_oldest_gen;
-  counter_steps_t                       release_counts;
-  logic           [      BEAT_BITS-1:0] m_axis_tdata;
-  logic           [     BEAT_BYTES-1:0] m_axis_tkeep;
-  logic                                 m_axis_tlast;
-  logic           [ TUSER_OUT_BITS-1:0] m_axis_tuser;
-  logic                                 m_axis_tvalid;
-  logic                                 m_axis_tready;
+  logic                                    tracker_release_valid;
+  reorder_write_t                          tracker_release_write;
+  logic                                    release_tracker_drain_valid;
+  entry_t                                  release_tracker_drain_entry;
+  logic           [                   2:0] release_tracker_drain_pair;
+  logic                                    release_tracker_free_valid;
+  entry_t                                  release_tracker_free_entry;
+  logic                                    release_collector_free;
+  logic                                    ingress_release_start;
+  logic                                    ingress_release_beat_written;
+  tag_t                                    release_history_info_tag;
+  packet_entry_t                           history_release_info;
+  logic                                    release_history_read_valid;
+  line_t                                   release_history_read_line;
+  logic           [   BEAT_INDEX_BITS-1:0] release_history_read_beat;
+  logic                                    release_ingress_tag_free;
+  logic                                    release_ingress_lines_free_valid;
+  logic           [           LINE_BITS:0] release_ingress_lines_free_count;
+  logic                                    release_ingress_settle_valid;
+  tag_t                                    release_ingress_settle_tag;
+  logic           [REPORT_CHARGE_BITS-1:0] release_ingress_settle_beats;
+  gen_t                                    release_regs_oldest_gen;
+  counter_steps_t                          release_counts;
+  logic           [         BEAT_BITS-1:0] m_axis_tdata;
+  logic           [        BEAT_BYTES-1:0] m_axis_tkeep;
+  logic                                    m_axis_tlast;
+  logic           [    TUSER_OUT_BITS-1:0] m_axis_tuser;
+  logic                                    m_axis_tvalid;
+  logic                                    m_axis_tready;
 
   dmsn_release u_release (
       .clk                             (clk),
@@ -109,82 +109,80 @@ module dmsn_release_harness
       .REPORT_BOUND  (REPORT_BOUND),
       .CHECK_SLOT_RAM(1)
   ) u_formal (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .tracker_release_valid         (tracker_release_valid),
-      .tracker_release_write         (tracker_release_write),
-      .release_tracker_drain_valid   (release_tracker_drain_valid),
-      .release_tracker_drain_entry   (release_tracker_drain_entry),
-      .release_tracker_drain_pair    (release_tracker_drain_pair),
-      .release_tracker_free_valid    (release_tracker_free_valid),
-      .release_tracker_free_entry    (release_tracker_free_entry),
-      .reorder_egress_report_valid   (u_release.reorder_egress_report_valid),
-      .reorder_egress_report_count   (u_release.reorder_egress_report_count),
+      .clk(clk),
+      .rst_n(rst_n),
+      .tracker_release_valid(tracker_release_valid),
+      .tracker_release_write(tracker_release_write),
+      .release_tracker_drain_valid(release_tracker_drain_valid),
+      .release_tracker_drain_entry(release_tracker_drain_entry),
+      .release_tracker_drain_pair(release_tracker_drain_pair),
+      .release_tracker_free_valid(release_tracker_free_valid),
+      .release_tracker_free_entry(release_tracker_free_entry),
+      .reorder_egress_report_valid(u_release.reorder_egress_report_valid),
+      .reorder_egress_report_count(u_release.reorder_egress_report_count),
       .reorder_egress_report_overflow(u_release.reorder_egress_report_overflow),
-      .reorder_egress_report_tag     (u_release.reorder_egress_report_tag),
-      .egress_reorder_report_done    (u_release.egress_reorder_report_done),
-      .m_axis_tvalid                 (m_axis_tvalid),
-      .m_axis_tready                 (m_axis_tready),
-      .m_axis_tlast                  (m_axis_tlast),
-      .m_axis_tuser                  (m_axis_tuser),
-      .head_pop                      (u_release.u_reorder.head_pop),
-      .head_slot                     (u_release.u_reorder.head.slot),
-      .update_valid                  (u_release.u_reorder.update_valid),
-      .update_report                 (u_release.u_reorder.update_report_q),
-      .report_ready                  (u_release.u_reorder.report_ready_q),
-      .capture                       (u_release.u_egress.capture),
-      .capture_tag                   (u_release.u_egress.info_tag_q),
-      .capture_user                  (history_release_info.info.user),
-      .report_setup                  (u_release.u_egress.report_setup),
-      .head_tag                      (u_release.u_egress.head_tag_q),
-      .slot_valid                    (u_release.u_reorder.slot_valid_q),
-      .fetch_slot                    (u_release.u_reorder.fetch_slot_q),
-      .fetch_pending                 (u_release.u_reorder.fetch_s1_q),
-      .fetch_pending_slot            (u_release.u_reorder.fetch_slot_s1_q),
-      .fetch_data                    (u_release.u_reorder.read_data),
-      .prefetch_count                (u_release.u_reorder.prefetch_count),
-      .prefetch_read                 (u_release.u_reorder.u_prefetch.read_pointer_q),
-      .prefetch_write                (u_release.u_reorder.u_prefetch.write_pointer_q),
-      .prefetch_item                 (u_release.u_reorder.u_prefetch.storage_q),
-      .head_valid                    (u_release.u_reorder.head_valid),
-      .head_pair                     (u_release.u_reorder.pair_q),
-      .op_valid                      (u_release.u_reorder.op_valid_q),
-      .op_free                       ({u_release.u_reorder.op_q[1].free,
-                                       u_release.u_reorder.op_q[0].free}),
-      .op_entry                      ({u_release.u_reorder.op_q[1].entry,
-                                       u_release.u_reorder.op_q[0].entry}),
-      .op_count                      ({u_release.u_reorder.op_q[1].count,
-                                       u_release.u_reorder.op_q[0].count}),
-      .op_more                       ({u_release.u_reorder.op_q[1].more,
-                                       u_release.u_reorder.op_q[0].more}),
-      .op_close                      ({u_release.u_reorder.op_q[1].close,
-                                       u_release.u_reorder.op_q[0].close}),
-      .op_tag                        ({u_release.u_reorder.op_q[1].tag,
-                                       u_release.u_reorder.op_q[0].tag}),
-      .report_closed                 (u_release.u_reorder.report_closed_q),
-      .retire_report                 (u_release.u_reorder.retire_report_q),
-      .egress_report                 (u_release.u_reorder.egress_report_q),
-      .report_count                  (u_release.u_reorder.report_count_q),
-      .report_overflow               (u_release.u_reorder.report_overflow_q),
-      .report_tag                    (u_release.u_reorder.report_tag_q),
-      .egress_head_valid             (u_release.u_egress.head_valid_q),
-      .egress_ended                  (u_release.u_egress.ended_q),
-      .report_active                 (u_release.u_egress.report_active_q),
-      .head_user                     (u_release.u_egress.user_q),
-      .report_user                   (u_release.u_egress.report_user_q),
-      .pipe_valid                    (u_release.u_egress.pipe_valid_q),
-      .pipe_last                     ({u_release.u_egress.pipe_q[2].beat.last,
-                                       u_release.u_egress.pipe_q[1].beat.last,
-                                       u_release.u_egress.pipe_q[0].beat.last}),
-      .pipe_user                     ({u_release.u_egress.pipe_q[2].beat.user,
-                                       u_release.u_egress.pipe_q[1].beat.user,
-                                       u_release.u_egress.pipe_q[0].beat.user}),
-      .out_count                     (u_release.u_egress.u_out.count_q),
-      .out_read                      (u_release.u_egress.u_out.read_pointer_q),
-      .out_write                     (u_release.u_egress.u_out.write_pointer_q),
-      .out_item                      (u_release.u_egress.u_out.storage_q),
-      .out_credit                    (u_release.u_egress.credit_q),
-      .slot_memory                   (u_release.u_reorder.u_slot_ram.g_flops.memory)
+      .reorder_egress_report_tag(u_release.reorder_egress_report_tag),
+      .egress_reorder_report_done(u_release.egress_reorder_report_done),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .head_pop(u_release.u_reorder.head_pop),
+      .head_slot(u_release.u_reorder.head.slot),
+      .update_valid(u_release.u_reorder.update_valid),
+      .update_report(u_release.u_reorder.update_report_q),
+      .report_ready(u_release.u_reorder.report_ready_q),
+      .capture(u_release.u_egress.capture),
+      .capture_tag(u_release.u_egress.info_tag_q),
+      .capture_user(history_release_info.info.user),
+      .report_setup(u_release.u_egress.report_setup),
+      .head_tag(u_release.u_egress.head_tag_q),
+      .slot_valid(u_release.u_reorder.slot_valid_q),
+      .fetch_slot(u_release.u_reorder.fetch_slot_q),
+      .fetch_pending(u_release.u_reorder.fetch_s1_q),
+      .fetch_pending_slot(u_release.u_reorder.fetch_slot_s1_q),
+      .fetch_data(u_release.u_reorder.read_data),
+      .prefetch_count(u_release.u_reorder.prefetch_count),
+      .prefetch_read(u_release.u_reorder.u_prefetch.read_pointer_q),
+      .prefetch_write(u_release.u_reorder.u_prefetch.write_pointer_q),
+      .prefetch_item(u_release.u_reorder.u_prefetch.storage_q),
+      .head_valid(u_release.u_reorder.head_valid),
+      .head_pair(u_release.u_reorder.pair_q),
+      .op_valid(u_release.u_reorder.op_valid_q),
+      .op_free({u_release.u_reorder.op_q[1].free, u_release.u_reorder.op_q[0].free}),
+      .op_entry({u_release.u_reorder.op_q[1].entry, u_release.u_reorder.op_q[0].entry}),
+      .op_count({u_release.u_reorder.op_q[1].count, u_release.u_reorder.op_q[0].count}),
+      .op_more({u_release.u_reorder.op_q[1].more, u_release.u_reorder.op_q[0].more}),
+      .op_close({u_release.u_reorder.op_q[1].close, u_release.u_reorder.op_q[0].close}),
+      .op_tag({u_release.u_reorder.op_q[1].tag, u_release.u_reorder.op_q[0].tag}),
+      .report_closed(u_release.u_reorder.report_closed_q),
+      .retire_report(u_release.u_reorder.retire_report_q),
+      .egress_report(u_release.u_reorder.egress_report_q),
+      .report_count(u_release.u_reorder.report_count_q),
+      .report_overflow(u_release.u_reorder.report_overflow_q),
+      .report_tag(u_release.u_reorder.report_tag_q),
+      .egress_head_valid(u_release.u_egress.head_valid_q),
+      .egress_ended(u_release.u_egress.ended_q),
+      .report_active(u_release.u_egress.report_active_q),
+      .head_user(u_release.u_egress.user_q),
+      .report_user(u_release.u_egress.report_user_q),
+      .pipe_valid(u_release.u_egress.pipe_valid_q),
+      .pipe_last({
+        u_release.u_egress.pipe_q[2].beat.last,
+        u_release.u_egress.pipe_q[1].beat.last,
+        u_release.u_egress.pipe_q[0].beat.last
+      }),
+      .pipe_user({
+        u_release.u_egress.pipe_q[2].beat.user,
+        u_release.u_egress.pipe_q[1].beat.user,
+        u_release.u_egress.pipe_q[0].beat.user
+      }),
+      .out_count(u_release.u_egress.u_out.count_q),
+      .out_read(u_release.u_egress.u_out.read_pointer_q),
+      .out_write(u_release.u_egress.u_out.write_pointer_q),
+      .out_item(u_release.u_egress.u_out.storage_q),
+      .out_credit(u_release.u_egress.credit_q),
+      .slot_memory(u_release.u_reorder.u_slot_ram.g_flops.memory)
   );
 
   // ==========================================================================
@@ -286,10 +284,10 @@ module dmsn_release_harness
   // entry belongs to one written slot or is owed its free.
   localparam int OCCUPIED_BITS = REORDER_BITS + 1;
 
-  logic [    OCCUPIED_BITS-1:0] occupied;
-  logic [  REORDER_ENTRIES-1:0] occupancy_ok;
-  logic [  TRACKER_ENTRIES-1:0] held_ok;
-  logic                         credits_ok;
+  logic [  OCCUPIED_BITS-1:0] occupied;
+  logic [REORDER_ENTRIES-1:0] occupancy_ok;
+  logic [TRACKER_ENTRIES-1:0] held_ok;
+  logic                       credits_ok;
 
   assign occupied = OCCUPIED_BITS'(REORDER_ENTRIES) - OCCUPIED_BITS'(credits_q)
                   - OCCUPIED_BITS'(release_collector_free);
@@ -323,10 +321,10 @@ module dmsn_release_harness
   // Packet tags step at every slot with last set, counted from the packets
   // whose last slot has retired. A written slot holds the fields it was
   // issued with.
-  logic [REORDER_ENTRIES-1:0] chain_ok;
-  tag_t                       closed;
-  slot_index_t                newest;
-  logic                       next_ok;
+  logic        [REORDER_ENTRIES-1:0] chain_ok;
+  tag_t                              closed;
+  slot_index_t                       newest;
+  logic                              next_ok;
 
   assign closed = u_formal.handed_q + tag_t'(u_formal.expect_count_q);
   assign newest = u_formal.retire_q + slot_index_t'(occupied) - 1'b1;

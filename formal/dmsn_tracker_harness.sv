@@ -207,11 +207,11 @@ module dmsn_tracker_harness
   // the reorder write register. Every entry's state agrees with the ghost
   // owner, and its outstanding count is the lookups still queued plus those
   // owed by the cache.
-  localparam logic [1:0] ENTRY_FREE   = 2'd0;
+  localparam logic [1:0] ENTRY_FREE = 2'd0;
   localparam logic [1:0] ENTRY_ACTIVE = 2'd1;
-  localparam logic [1:0] ENTRY_DONE   = 2'd2;
-  localparam logic [1:0] ENTRY_DRAIN  = 2'd3;
-  localparam int         COUNT_BITS   = 6;
+  localparam logic [1:0] ENTRY_DONE = 2'd2;
+  localparam logic [1:0] ENTRY_DRAIN = 2'd3;
+  localparam int COUNT_BITS = 6;
 
   // Copies of the tracker's queue layouts
   typedef struct packed {
@@ -221,12 +221,12 @@ module dmsn_tracker_harness
   } walk_copy_t;
 
   typedef struct packed {
-    entry_t                 entry;
-    tag_t                   tag;
-    pos_t                   end_pos;
-    class_t                 class_index;
-    logic    [SLOTS-1:0]    mask;
-    record_t [SLOTS-1:0]    record;
+    entry_t              entry;
+    tag_t                tag;
+    pos_t                end_pos;
+    class_t              class_index;
+    logic [SLOTS-1:0]    mask;
+    record_t [SLOTS-1:0] record;
   } issue_copy_t;
 
   typedef logic [COUNT_BITS-1:0] count_t;
@@ -240,34 +240,34 @@ module dmsn_tracker_harness
     return total;
   endfunction
 
-  logic                                   row_valid_s1;
-  logic                                   home_s1;
-  logic                                   row_valid_s2;
-  logic                                   home_s2;
-  logic                                   home_row_s1;
-  logic                                   home_row_s2;
-  logic                                   walk_row_s1;
-  logic                                   walk_row_s2;
-  candidate_t                             candidate_s1;
-  candidate_t                             context_s2;
-  candidate_t                             walk_context_s1;
-  entry_t                                 entry_s1;
-  entry_t                                 entry_s2;
-  logic        [TRACKER_ENTRIES-1:0][1:0] state;
-  logic                                   write_valid;
-  entry_t                                 write_entry;
-  logic                                   release_valid;
-  reorder_write_t                         release_write;
-  logic                                   release_owned;
-  entry_t                                 release_entry;
-  logic        [                   3:0] immediate_fill;
-  logic        [                   2:0] immediate_read;
-  logic        [                   3:0] walk_fill;
-  logic        [                   2:0] walk_read;
-  logic        [                   2:0] issue_fill;
-  logic        [                   1:0] issue_read;
-  logic        [             SLOTS-1:0] issued;
-  logic        [                   1:0] lookup_valid;
+  logic                                      row_valid_s1;
+  logic                                      home_s1;
+  logic                                      row_valid_s2;
+  logic                                      home_s2;
+  logic                                      home_row_s1;
+  logic                                      home_row_s2;
+  logic                                      walk_row_s1;
+  logic                                      walk_row_s2;
+  candidate_t                                candidate_s1;
+  candidate_t                                context_s2;
+  candidate_t                                walk_context_s1;
+  entry_t                                    entry_s1;
+  entry_t                                    entry_s2;
+  logic           [TRACKER_ENTRIES-1:0][1:0] state;
+  logic                                      write_valid;
+  entry_t                                    write_entry;
+  logic                                      release_valid;
+  reorder_write_t                            release_write;
+  logic                                      release_owned;
+  entry_t                                    release_entry;
+  logic           [                3:0]      immediate_fill;
+  logic           [                2:0]      immediate_read;
+  logic           [                3:0]      walk_fill;
+  logic           [                2:0]      walk_read;
+  logic           [                2:0]      issue_fill;
+  logic           [                1:0]      issue_read;
+  logic           [          SLOTS-1:0]      issued;
+  logic           [                1:0]      lookup_valid;
 
   assign row_valid_s1    = u_tracker.row_valid_s1;
   assign home_s1         = u_tracker.home_s1;
@@ -326,14 +326,15 @@ module dmsn_tracker_harness
 
   for (genvar slot = 0; slot < REORDER_ENTRIES; slot++) begin : g_slot
     localparam slot_index_t SLOT = slot_index_t'(slot);
-    count_t                     places;
-    logic                       fields_ok;
-    logic                       owner;
+    count_t                    places;
+    logic                      fields_ok;
+    logic                      owner;
     logic   [TAG_BITS + 1 : 0] expected;
 
-    assign owner    = u_formal.slot_owner_q[slot];
-    assign expected = {u_formal.slot_mark_q[slot], u_formal.slot_last_q[slot],
-                       u_formal.slot_tag_q[slot]};
+    assign owner = u_formal.slot_owner_q[slot];
+    assign expected = {
+      u_formal.slot_mark_q[slot], u_formal.slot_last_q[slot], u_formal.slot_tag_q[slot]
+    };
 
     always_comb begin
       places = '0;
@@ -350,7 +351,7 @@ module dmsn_tracker_harness
       end
       for (int item = 0; item < 8; item++) begin
         reorder_write_t queued;
-        queued = u_tracker.u_entries.u_immediate_fifo.storage_q[3'(immediate_read + 3'(item))];
+        queued = u_tracker.u_entries.u_immediate_fifo.storage_q[3'(immediate_read+3'(item))];
         if ((4'(item) < immediate_fill) && (queued.slot == SLOT)) begin
           places = places + 1'b1;
           fields_ok = fields_ok && !owner && (queued.match_count == '0)
@@ -397,7 +398,7 @@ module dmsn_tracker_harness
 
   for (genvar e = 0; e < TRACKER_ENTRIES; e++) begin : g_entry
     localparam entry_t ENTRY = entry_t'(e);
-    candidate_t   stored [2];
+    candidate_t   stored    [2];
     count_t       walks;
     count_t       queued;
     logic         fields_ok;
@@ -423,7 +424,7 @@ module dmsn_tracker_harness
       fields_ok = 1'b1;
       for (int item = 0; item < 8; item++) begin
         walk_copy_t walk;
-        walk = u_tracker.u_walk_fifo.storage_q[3'(walk_read + 3'(item))];
+        walk = u_tracker.u_walk_fifo.storage_q[3'(walk_read+3'(item))];
         if ((4'(item) < walk_fill) && (walk.entry == ENTRY)) begin
           walks = walks + 1'b1;
         end
@@ -438,7 +439,7 @@ module dmsn_tracker_harness
       end
       for (int item = 0; item < 4; item++) begin
         issue_copy_t issue;
-        issue = u_tracker.u_issue_fifo.storage_q[2'(issue_read + 2'(item))];
+        issue = u_tracker.u_issue_fifo.storage_q[2'(issue_read+2'(item))];
         if ((3'(item) < issue_fill) && (issue.entry == ENTRY)) begin
           queued = queued + ones(issue.mask & ((item == 0) ? ~issued : '1));
           fields_ok = fields_ok && (issue.tag == u_formal.slot_tag_q[slot]);
@@ -446,7 +447,7 @@ module dmsn_tracker_harness
       end
       for (int item = 0; item < 4; item++) begin
         issue_copy_t issue;
-        issue = u_tracker.u_issue_fifo.storage_q[2'(issue_read + 2'(item))];
+        issue = u_tracker.u_issue_fifo.storage_q[2'(issue_read+2'(item))];
         if (3'(item) < issue_fill) begin
           fields_ok = fields_ok && (issue.mask != '0)
                     && ((item != 0) || ((issue.mask & ~issued) != '0));
@@ -535,8 +536,7 @@ module dmsn_tracker_harness
         matches_ok[e] = kept_ok && (u_tracker.u_entries.write_count_q == u_formal.matches_q[e]);
       end
       if (released) begin
-        matches_ok[e] = matches_ok[e]
-                      && (release_write.match_count == u_formal.matches_q[e]);
+        matches_ok[e] = matches_ok[e] && (release_write.match_count == u_formal.matches_q[e]);
       end
     end
   end

@@ -329,10 +329,10 @@ package dmsn_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic                       eos;
-    group_mask_t                group_mask;
-    logic                       stream;
-    logic [SEQ_BITS-1:0]        seq;
+    logic                             eos;
+    group_mask_t                      group_mask;
+    logic                             stream;
+    logic [SEQ_BITS-1:0]              seq;
     logic [FLOW_FIELD_BITS-1:0] flow;
   } tuser_in_t;
 
@@ -438,9 +438,9 @@ package dmsn_pkg;
 
   // ingress to window
   typedef struct packed {
-    beat_meta_t                  meta;
-    beat_data_t                  data;
-    byte_t [HISTORY_BYTES-1:0]   carry;
+    beat_meta_t                meta;
+    beat_data_t                data;
+    byte_t [HISTORY_BYTES-1:0] carry;
   } ingress_beat_t;
 
   // window onwards, bytes indexed so that entry HISTORY_BYTES + i is beat byte i
@@ -479,9 +479,9 @@ package dmsn_pkg;
   } bucket_slot_t;
 
   typedef struct packed {
-    logic                      next_valid;
-    row_t                      next;
-    bucket_slot_t [SLOTS-1:0]  slot;
+    logic                     next_valid;
+    row_t                     next;
+    bucket_slot_t [SLOTS-1:0] slot;
   } bucket_row_t;
 
   typedef struct packed {
@@ -536,11 +536,11 @@ package dmsn_pkg;
   } record_lane_t;
 
   typedef struct packed {
-    logic    valid;
-    entry_t  entry;
-    logic    match;
-    logic    error;
-    sig_t    sig;
+    logic   valid;
+    entry_t entry;
+    logic   match;
+    logic   error;
+    sig_t   sig;
   } compare_result_t;
 
   typedef struct packed {
@@ -572,15 +572,15 @@ package dmsn_pkg;
   } history_write_t;
 
   typedef struct packed {
-    slot_index_t      slot;
-    logic             mark;
-    logic             last;
-    tag_t             tag;
-    pos_t             end_pos;
-    logic             scan_error;
-    match_count_t     match_count;
-    sig_t [1:0]       sig;
-    entry_t           entry;
+    slot_index_t  slot;
+    logic         mark;
+    logic         last;
+    tag_t         tag;
+    pos_t         end_pos;
+    logic         scan_error;
+    match_count_t match_count;
+    sig_t [1:0]   sig;
+    entry_t       entry;
   } reorder_write_t;
 
   // ==========================================================================
@@ -629,28 +629,28 @@ package dmsn_pkg;
   } filter_op_e;
 
   typedef struct packed {
-    filter_op_e               op;
-    filter_t                  filter;
-    logic                     family;
-    hash_t [HASHES-1:0]       index;
+    filter_op_e         op;
+    filter_t            filter;
+    logic               family;
+    hash_t [HASHES-1:0] index;
   } filter_write_t;
 
   typedef struct packed {
-    logic                      scan_enable;
-    logic                      first_match_mode;
-    logic                      engine_enable;
-    logic [AXI_ADDR_BITS-1:0]  table_base;
-    logic [AXI_ADDR_BITS-1:0]  table_base1;
-    logic [AXI_ADDR_BITS-1:0]  ring_base;
-    logic [4:0]                ring_size_log2;
-    logic [15:0]               ring_producer;
-    logic [7:0]                chain_limit;
-    gen_t                      drain_gen;
-    logic                      reassembly_enable;
-    seq_t                      hold_window;
-    logic [31:0]               hold_limit;
-    logic                      scrub_enable;
-    group_mask_t               police_enable;
+    logic                       scan_enable;
+    logic                       first_match_mode;
+    logic                       engine_enable;
+    logic [AXI_ADDR_BITS-1:0]   table_base;
+    logic [AXI_ADDR_BITS-1:0]   table_base1;
+    logic [AXI_ADDR_BITS-1:0]   ring_base;
+    logic [4:0]                 ring_size_log2;
+    logic [15:0]                ring_producer;
+    logic [7:0]                 chain_limit;
+    gen_t                       drain_gen;
+    logic                       reassembly_enable;
+    seq_t                       hold_window;
+    logic [31:0]                hold_limit;
+    logic                       scrub_enable;
+    group_mask_t                police_enable;
     police_rate_t [GROUPS-1:0]  police_rate;
     police_burst_t [GROUPS-1:0] police_burst;
   } config_t;

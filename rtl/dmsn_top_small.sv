@@ -5,64 +5,64 @@
 module dmsn_top_small
   import dmsn_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Payload in
-    input  logic [BEAT_BITS-1:0]      s_axis_tdata,
-    input  logic [BEAT_BYTES-1:0]     s_axis_tkeep,
-    input  logic                      s_axis_tlast,
-    input  logic [TUSER_IN_BITS-1:0]  s_axis_tuser,
-    input  logic                      s_axis_tvalid,
-    output logic                      s_axis_tready,
+    input  logic [    BEAT_BITS-1:0] s_axis_tdata,
+    input  logic [   BEAT_BYTES-1:0] s_axis_tkeep,
+    input  logic                     s_axis_tlast,
+    input  logic [TUSER_IN_BITS-1:0] s_axis_tuser,
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
 
     // Payload and reports out
-    output logic [BEAT_BITS-1:0]      m_axis_tdata,
-    output logic [BEAT_BYTES-1:0]     m_axis_tkeep,
+    output logic [     BEAT_BITS-1:0] m_axis_tdata,
+    output logic [    BEAT_BYTES-1:0] m_axis_tkeep,
     output logic                      m_axis_tlast,
     output logic [TUSER_OUT_BITS-1:0] m_axis_tuser,
     output logic                      m_axis_tvalid,
     input  logic                      m_axis_tready,
 
     // Signature table and command ring reads
-    output logic [AXI_ID_BITS-1:0]    m_axi_arid,
-    output logic [AXI_ADDR_BITS-1:0]  m_axi_araddr,
-    output logic [7:0]                m_axi_arlen,
-    output logic [2:0]                m_axi_arsize,
-    output logic [1:0]                m_axi_arburst,
-    output logic [3:0]                m_axi_arcache,
-    output logic [2:0]                m_axi_arprot,
-    output logic                      m_axi_arvalid,
-    input  logic                      m_axi_arready,
-    input  logic [AXI_ID_BITS-1:0]    m_axi_rid,
-    input  logic [AXI_DATA_BITS-1:0]  m_axi_rdata,
-    input  logic [1:0]                m_axi_rresp,
-    input  logic                      m_axi_rlast,
-    input  logic                      m_axi_rvalid,
-    output logic                      m_axi_rready,
+    output logic [  AXI_ID_BITS-1:0] m_axi_arid,
+    output logic [AXI_ADDR_BITS-1:0] m_axi_araddr,
+    output logic [              7:0] m_axi_arlen,
+    output logic [              2:0] m_axi_arsize,
+    output logic [              1:0] m_axi_arburst,
+    output logic [              3:0] m_axi_arcache,
+    output logic [              2:0] m_axi_arprot,
+    output logic                     m_axi_arvalid,
+    input  logic                     m_axi_arready,
+    input  logic [  AXI_ID_BITS-1:0] m_axi_rid,
+    input  logic [AXI_DATA_BITS-1:0] m_axi_rdata,
+    input  logic [              1:0] m_axi_rresp,
+    input  logic                     m_axi_rlast,
+    input  logic                     m_axi_rvalid,
+    output logic                     m_axi_rready,
 
     // Registers
     input  logic [AXIL_ADDR_BITS-1:0] s_axil_awaddr,
-    input  logic [2:0]                s_axil_awprot,
+    input  logic [               2:0] s_axil_awprot,
     input  logic                      s_axil_awvalid,
     output logic                      s_axil_awready,
     input  logic [AXIL_DATA_BITS-1:0] s_axil_wdata,
-    input  logic [3:0]                s_axil_wstrb,
+    input  logic [               3:0] s_axil_wstrb,
     input  logic                      s_axil_wvalid,
     output logic                      s_axil_wready,
-    output logic [1:0]                s_axil_bresp,
+    output logic [               1:0] s_axil_bresp,
     output logic                      s_axil_bvalid,
     input  logic                      s_axil_bready,
     input  logic [AXIL_ADDR_BITS-1:0] s_axil_araddr,
-    input  logic [2:0]                s_axil_arprot,
+    input  logic [               2:0] s_axil_arprot,
     input  logic                      s_axil_arvalid,
     output logic                      s_axil_arready,
     output logic [AXIL_DATA_BITS-1:0] s_axil_rdata,
-    output logic [1:0]                s_axil_rresp,
+    output logic [               1:0] s_axil_rresp,
     output logic                      s_axil_rvalid,
     input  logic                      s_axil_rready,
 
-    output logic                      irq
+    output logic irq
 );
 
   if (BUILD_NAME != "small") begin : g_build_check
@@ -70,13 +70,13 @@ module dmsn_top_small
   end
 
   // The small build has one DRAM channel, so the second port is tied off
-  wire [AXI1_ID_BITS-1:0]  channel1_arid_unused;
+  wire [ AXI1_ID_BITS-1:0] channel1_arid_unused;
   wire [AXI_ADDR_BITS-1:0] channel1_araddr_unused;
-  wire [7:0]               channel1_arlen_unused;
-  wire [2:0]               channel1_arsize_unused;
-  wire [1:0]               channel1_arburst_unused;
-  wire [3:0]               channel1_arcache_unused;
-  wire [2:0]               channel1_arprot_unused;
+  wire [              7:0] channel1_arlen_unused;
+  wire [              2:0] channel1_arsize_unused;
+  wire [              1:0] channel1_arburst_unused;
+  wire [              3:0] channel1_arcache_unused;
+  wire [              2:0] channel1_arprot_unused;
   wire                     channel1_arvalid_unused;
   wire                     channel1_rready_unused;
 

@@ -45,11 +45,13 @@ def write_sv(filter_rows, bucket_rows, class_constants):
         dist_items = []
         for d in reversed(range(DISTANCES)):
             bits = ", ".join(f"12'h{v:03x}" for v in reversed(filter_rows[j][d]))
-            dist_items.append(f"      '{{{bits}}}")
-        hash_items.append("    '{\n" + ",\n".join(dist_items) + "\n    }")
+            dist_items.append(f"          '{{{bits}}}")
+        hash_items.append("      '{\n" + ",\n".join(dist_items) + "\n      }")
     lines.append(",\n".join(hash_items))
     lines.append("  };")
     lines.append("")
+    lines.append("  // The formatter would put one value a line in the two tables below")
+    lines.append("  // verilog_format: off")
     lines.append(f"  localparam logic [{DISTANCES - 1}:0][{BYTE_BITS - 1}:0]"
                  f"[{BUCKET_HASH_BITS - 1}:0] BUCKET_MATRIX = '{{")
     dist_items = []
@@ -62,6 +64,7 @@ def write_sv(filter_rows, bucket_rows, class_constants):
     bits = ", ".join(f"22'h{v:06x}" for v in reversed(class_constants))
     lines.append(f"  localparam logic [{CLASS_CONSTANTS - 1}:0][{BUCKET_HASH_BITS - 1}:0]"
                  f" CLASS_CONSTANT = '{{{bits}}};")
+    lines.append("  // verilog_format: on")
     lines.append("")
     lines.append("endpackage")
     (ROOT / "rtl" / "dmsn_hash_pkg.sv").write_text("\n".join(lines) + "\n")

@@ -29,9 +29,9 @@ module dmsn_egress
     input  beat_data_t                          history_release_read_data,
 
     // Release and rate match
-    output logic               release_ingress_tag_free,
-    output logic               release_ingress_lines_free_valid,
-    output logic [LINE_BITS:0] release_ingress_lines_free_count,
+    output logic                          release_ingress_tag_free,
+    output logic                          release_ingress_lines_free_valid,
+    output logic [           LINE_BITS:0] release_ingress_lines_free_count,
     output logic                          release_ingress_settle_valid,
     output tag_t                          release_ingress_settle_tag,
     output logic [REPORT_CHARGE_BITS-1:0] release_ingress_settle_beats,
@@ -565,7 +565,7 @@ module dmsn_egress
 
   always_ff @(posedge clk) begin
     if (report_setup) begin
-      release_ingress_settle_tag   <= reorder_egress_report_tag;
+      release_ingress_settle_tag <= reorder_egress_report_tag;
       release_ingress_settle_beats <= REPORT_CHARGE_BITS'(report_words_less_one >> WORD_SHIFT) + 1'b1;
     end
   end

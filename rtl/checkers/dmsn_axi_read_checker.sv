@@ -139,13 +139,12 @@ module dmsn_axi_read_checker
 
   // The address of each fill is computed whole at its take, from the base of
   // that cycle, and compared with the AR that carries its ID
-  logic [FILLS-1:0][AXI_ADDR_BITS-1:0] fill_address_q;
-  logic [AXI_ADDR_BITS-1:0]            take_address;
+  logic [        FILLS-1:0][AXI_ADDR_BITS-1:0] fill_address_q;
+  logic [AXI_ADDR_BITS-1:0]                    take_address;
 
   always_comb begin
     if (CHANNELS > 1) begin
-      take_address = regs_axi_table_base
-                   + (AXI_ADDR_BITS'(cache_axi_record >> 1) << RECORD_SHIFT);
+      take_address = regs_axi_table_base + (AXI_ADDR_BITS'(cache_axi_record >> 1) << RECORD_SHIFT);
     end else begin
       take_address = regs_axi_table_base + (AXI_ADDR_BITS'(cache_axi_record) << RECORD_SHIFT);
     end
@@ -282,19 +281,18 @@ module dmsn_axi_read_checker
   // ==========================================================================
 
   fill_read_error :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    r_take && (m_axi_rresp != 2'b00) && !r_ring);
+  cover property (@(posedge clk) disable iff (!rst_n) r_take && (m_axi_rresp != 2'b00) && !r_ring);
 
   ring_read_error :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    r_take && (m_axi_rresp != 2'b00) && r_ring);
+  cover property (@(posedge clk) disable iff (!rst_n) r_take && (m_axi_rresp != 2'b00) && r_ring);
 
   fill_passed_over :
   cover property (@(posedge clk) disable iff (!rst_n) fill_valid_q && fill_passed_q);
 
   base_write_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    fill_valid_q && !grant_fill && !$stable(regs_axi_table_base));
+  cover property (@(posedge clk) disable iff (!rst_n) fill_valid_q && !grant_fill && !$stable(
+      regs_axi_table_base
+  ));
 
 endmodule
 

@@ -16,18 +16,23 @@ module dmsn_fifo_checker #(
 
   localparam logic [$clog2(DEPTH+1)-1:0] FULL_COUNT = ($clog2(DEPTH + 1))'(DEPTH);
 
-  count_in_range : assert property (@(posedge clk) disable iff (!rst_n)
-    count <= FULL_COUNT);
+  count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT);
 
-  count_tracks : assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 count == $past(count) + ($past(push_valid && push_ready) ? 1 : 0)
-                              - ($past(pop_valid && pop_ready) ? 1 : 0));
+  count_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 count == $past(
+      count
+  ) + ($past(
+      push_valid && push_ready
+  ) ? 1 : 0) - ($past(
+      pop_valid && pop_ready
+  ) ? 1 : 0));
 
-  empty_means_invalid : assert property (@(posedge clk) disable iff (!rst_n)
-    (count == 0) |-> !pop_valid);
+  empty_means_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !pop_valid);
 
-  full_means_not_ready : assert property (@(posedge clk) disable iff (!rst_n)
-    (count == FULL_COUNT) |-> !push_ready);
+  full_means_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == FULL_COUNT) |-> !push_ready);
 
 endmodule
 

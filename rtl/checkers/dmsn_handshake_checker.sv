@@ -13,12 +13,13 @@ module dmsn_handshake_checker #(
     input logic [WIDTH-1:0] payload
 );
 
-  valid_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid));
+  valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid));
 
-  valid_held : assert property (@(posedge clk) disable iff (!rst_n)
-    valid && !ready |=> valid);
+  valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid);
 
-  payload_held : assert property (@(posedge clk) disable iff (!rst_n)
-    valid && !ready |=> $stable(payload));
+  payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(payload));
 
 endmodule

@@ -58,9 +58,15 @@ module dmsn_ingress_police_checker
   // The configuration of the acceptance cycle decides, not that of stage 1
   police_sampled_at_acceptance :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept_first |=> valid_s1 && first_s1 && mode_s1 == $past(expected_mode)
-                     && group_s1 == $past(expected_group) && burst_s1 == $past(expected_burst)
-                     && rate_s1 == $past(expected_rate));
+    accept_first |=> valid_s1 && first_s1 && mode_s1 == $past(
+      expected_mode
+  ) && group_s1 == $past(
+      expected_group
+  ) && burst_s1 == $past(
+      expected_burst
+  ) && rate_s1 == $past(
+      expected_rate
+  ));
 
   refill_is_rate_times_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)

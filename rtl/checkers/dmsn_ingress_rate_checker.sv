@@ -17,13 +17,11 @@ module dmsn_ingress_rate_checker
   localparam logic [DEBT_BITS-1:0] DEBT_LIMIT = DEBT_BITS'(MISS_ALLOWANCE + REPORT_BEATS_MAX);
 
   debt_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    debt_q <= DEBT_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) debt_q <= DEBT_LIMIT);
 
   // Charge taken at the allowance
   rate_match_within_allowance :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    accept && in_last && (debt_q == ALLOWANCE));
+  cover property (@(posedge clk) disable iff (!rst_n) accept && in_last && (debt_q == ALLOWANCE));
 
 endmodule
 

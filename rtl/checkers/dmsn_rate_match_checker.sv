@@ -8,32 +8,32 @@ module dmsn_rate_match_checker
     parameter int DEBT_BITS    = 1,
     parameter int CHARGE_BITS  = 1,
     parameter int PENDING_BITS = 1,
-    parameter int CHARGE_SLOTS      = 1,
+    parameter int CHARGE_SLOTS = 1,
     parameter int COUNT_BITS   = 1
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic            [       DEBT_BITS-1:0]    debt_q,
-    input logic            [                 1:0]    pending_count_q,
-    input logic            [    PENDING_BITS-1:0]    pending_paid_q,
-    input tag_t                                      head_q,
-    input tag_t                                      next_q,
-    input logic            [      COUNT_BITS-1:0]    record_count_q,
-    input logic            [     CHARGE_BITS-1:0]    head_paid_q,
-    input logic            [CHARGE_SLOTS-1:0][CHARGE_BITS-1:0] charge_q,
-    input logic                                      accept,
-    input logic                                      accept_last,
-    input logic                                      last_s3_valid,
-    input logic                                      create,
-    input logic                                      lower_hit,
-    input logic                                      settle_hit,
-    input logic                                      lower_at_head,
-    input logic                                      settle_at_head,
-    input logic                                      collector_ingress_lower,
-    input tag_t                                      collector_ingress_lower_tag,
-    input logic                                      release_ingress_settle_valid,
-    input tag_t                                      release_ingress_settle_tag,
-    input logic                                      within_allowance
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [   DEBT_BITS-1:0]                  debt_q,
+    input logic [             1:0]                  pending_count_q,
+    input logic [PENDING_BITS-1:0]                  pending_paid_q,
+    input tag_t                                     head_q,
+    input tag_t                                     next_q,
+    input logic [  COUNT_BITS-1:0]                  record_count_q,
+    input logic [ CHARGE_BITS-1:0]                  head_paid_q,
+    input logic [CHARGE_SLOTS-1:0][CHARGE_BITS-1:0] charge_q,
+    input logic                                     accept,
+    input logic                                     accept_last,
+    input logic                                     last_s3_valid,
+    input logic                                     create,
+    input logic                                     lower_hit,
+    input logic                                     settle_hit,
+    input logic                                     lower_at_head,
+    input logic                                     settle_at_head,
+    input logic                                     collector_ingress_lower,
+    input tag_t                                     collector_ingress_lower_tag,
+    input logic                                     release_ingress_settle_valid,
+    input tag_t                                     release_ingress_settle_tag,
+    input logic                                     within_allowance
 );
 
   localparam int CHARGE_SLOT_BITS = $clog2(CHARGE_SLOTS);
@@ -68,8 +68,7 @@ module dmsn_rate_match_checker
   assert property (@(posedge clk) disable iff (!rst_n) SUM_BITS'(debt_q) == recount);
 
   debt_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    debt_q <= DEBT_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) debt_q <= DEBT_LIMIT);
 
   records_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) record_count_q < SLOT_LIMIT);
@@ -138,30 +137,30 @@ bind dmsn_rate_match dmsn_rate_match_checker #(
     .DEBT_BITS   (DEBT_BITS),
     .CHARGE_BITS (CHARGE_BITS),
     .PENDING_BITS(PENDING_BITS),
-    .CHARGE_SLOTS     (CHARGE_SLOTS),
+    .CHARGE_SLOTS(CHARGE_SLOTS),
     .COUNT_BITS  (COUNT_BITS)
 ) u_rate_match_checker (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .debt_q                     (debt_q),
-    .pending_count_q            (pending_count_q),
-    .pending_paid_q             (pending_paid_q),
-    .head_q                     (head_q),
-    .next_q                     (next_q),
-    .record_count_q             (record_count_q),
-    .head_paid_q                (head_paid_q),
-    .charge_q                   (charge_q),
-    .accept                     (accept),
-    .accept_last                (accept_last),
-    .last_s3_valid              (last_s3_valid),
-    .create                     (create),
-    .lower_hit                  (lower_hit),
-    .settle_hit                 (settle_hit),
-    .lower_at_head              (lower_at_head),
-    .settle_at_head             (settle_at_head),
-    .collector_ingress_lower    (collector_ingress_lower),
-    .collector_ingress_lower_tag(collector_ingress_lower_tag),
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .debt_q                      (debt_q),
+    .pending_count_q             (pending_count_q),
+    .pending_paid_q              (pending_paid_q),
+    .head_q                      (head_q),
+    .next_q                      (next_q),
+    .record_count_q              (record_count_q),
+    .head_paid_q                 (head_paid_q),
+    .charge_q                    (charge_q),
+    .accept                      (accept),
+    .accept_last                 (accept_last),
+    .last_s3_valid               (last_s3_valid),
+    .create                      (create),
+    .lower_hit                   (lower_hit),
+    .settle_hit                  (settle_hit),
+    .lower_at_head               (lower_at_head),
+    .settle_at_head              (settle_at_head),
+    .collector_ingress_lower     (collector_ingress_lower),
+    .collector_ingress_lower_tag (collector_ingress_lower_tag),
     .release_ingress_settle_valid(release_ingress_settle_valid),
-    .release_ingress_settle_tag (release_ingress_settle_tag),
-    .within_allowance           (within_allowance)
+    .release_ingress_settle_tag  (release_ingress_settle_tag),
+    .within_allowance            (within_allowance)
 );

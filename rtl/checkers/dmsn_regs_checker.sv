@@ -189,22 +189,28 @@ module dmsn_regs_checker
 
   table_base1_only_on_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !base1_low_write && !base1_high_write |=> $stable(regs_config.table_base1));
+    !base1_low_write && !base1_high_write |=> $stable(
+      regs_config.table_base1
+  ));
 
   if (CHANNELS > 1) begin : g_two_channels
     table_base1_low_write :
     assert property (@(posedge clk) disable iff (!rst_n)
       base1_low_write |=> regs_config.table_base1 == {
-        $past(regs_config.table_base1[63:32]),
-        merge($past(regs_config.table_base1[31:0]), $past(write_data_q), $past(write_strobe_q))
-      });
+        $past(
+        regs_config.table_base1[63:32]
+    ), merge(
+        $past(regs_config.table_base1[31:0]), $past(write_data_q), $past(write_strobe_q)
+    )});
 
     table_base1_high_write :
     assert property (@(posedge clk) disable iff (!rst_n)
       base1_high_write |=> regs_config.table_base1 == {
-        merge($past(regs_config.table_base1[63:32]), $past(write_data_q), $past(write_strobe_q)),
-        $past(regs_config.table_base1[31:0])
-      });
+        merge(
+        $past(regs_config.table_base1[63:32]), $past(write_data_q), $past(write_strobe_q)
+    ), $past(
+        regs_config.table_base1[31:0]
+    )});
   end else begin : g_one_channel
     table_base1_zero :
     assert property (@(posedge clk) disable iff (!rst_n) regs_config.table_base1 == '0);
@@ -227,7 +233,9 @@ module dmsn_regs_checker
 
   counter_read_value :
   assert property (@(posedge clk) disable iff (!rst_n)
-    counter_read |=> s_axil_rresp == RESP_OKAY && s_axil_rdata == $past(counter_word));
+    counter_read |=> s_axil_rresp == RESP_OKAY && s_axil_rdata == $past(
+      counter_word
+  ));
 
   counter_hole_slverr :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -62,8 +62,7 @@ module dmsn_regs_parity_checker
   ));
 
   scrub_waits_for_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !init_done |=> !regs_config.scrub_enable);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> !regs_config.scrub_enable);
 
   log_takes_latest_event :
   assert property (@(posedge clk) disable iff (!rst_n)

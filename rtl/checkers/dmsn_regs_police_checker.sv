@@ -63,13 +63,18 @@ module dmsn_regs_police_checker
   assign write_group = group_t'((write_offset - POLICE_GROUP_BASE) / 4);
   assign read_group = group_t'((read_offset - POLICE_GROUP_BASE) / 4);
   assign group_word_written = merge(
-      {8'd0, regs_config.police_burst[write_group], regs_config.police_rate[write_group]},
-      write_data_q, write_strobe_q);
+      {
+        8'd0, regs_config.police_burst[write_group], regs_config.police_rate[write_group]
+      },
+      write_data_q,
+      write_strobe_q
+  );
   assign group_word_read = {
     8'd0, regs_config.police_burst[read_group], regs_config.police_rate[read_group]
   };
-  assign enable_word_written = merge(word_t'(regs_config.police_enable), write_data_q,
-                                     write_strobe_q);
+  assign enable_word_written = merge(
+      word_t'(regs_config.police_enable), write_data_q, write_strobe_q
+  );
 
   police_reset_values :
   assert property (@(posedge clk)
@@ -77,8 +82,7 @@ module dmsn_regs_police_checker
                           && regs_config.police_burst == '0);
 
   police_only_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !enable_write && !group_write |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !enable_write && !group_write |=> $stable(
       {regs_config.police_enable, regs_config.police_rate, regs_config.police_burst}
   ));
 
@@ -93,14 +97,18 @@ module dmsn_regs_police_checker
   police_group_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     group_write |=> s_axil_bvalid && s_axil_bresp == RESP_OKAY
-                    && {8'd0, regs_config.police_burst[$past(write_group)],
-                        regs_config.police_rate[$past(write_group)]} == $past(
+                    && {8'd0, regs_config.police_burst[$past(
+      write_group
+  )], regs_config.police_rate[$past(
+      write_group
+  )]} == $past(
       group_word_written & 32'h00ff_ffff
   ));
 
   police_group_write_others_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    group_write |=> $stable(regs_config.police_enable));
+  assert property (@(posedge clk) disable iff (!rst_n) group_write |=> $stable(
+      regs_config.police_enable
+  ));
 
   police_enable_read :
   assert property (@(posedge clk) disable iff (!rst_n)

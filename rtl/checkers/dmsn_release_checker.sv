@@ -219,8 +219,9 @@ module dmsn_release_checker
                      && report_policed == policed_expected_q[reorder_egress_report_tag]);
 
   header_carries_policed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    report_setup |=> header_policed == $past(report_policed));
+  assert property (@(posedge clk) disable iff (!rst_n) report_setup |=> header_policed == $past(
+      report_policed
+  ));
 
   // ==========================================================================
   // Reorder buffer

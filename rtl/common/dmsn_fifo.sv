@@ -10,10 +10,10 @@ module dmsn_fifo #(
     input  logic                       rst_n,
     input  logic                       push_valid,
     output logic                       push_ready,
-    input  logic [WIDTH-1:0]           push_data,
+    input  logic [          WIDTH-1:0] push_data,
     output logic                       pop_valid,
     input  logic                       pop_ready,
-    output logic [WIDTH-1:0]           pop_data,
+    output logic [          WIDTH-1:0] pop_data,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 

@@ -7,13 +7,13 @@ module dmsn_ram_2r1w #(
     parameter int WIDTH       = 64,
     parameter int MACRO_DEPTH = 64
 ) (
-    input  logic                     clk,
-    input  logic                     write_enable,
-    input  logic [$clog2(DEPTH)-1:0] write_address,
-    input  logic [WIDTH-1:0]         write_data,
-    input  logic [1:0]               read_enable,
-    input  logic [1:0][$clog2(DEPTH)-1:0] read_address,
-    output logic [1:0][WIDTH-1:0]    read_data
+    input  logic                                        clk,
+    input  logic                                        write_enable,
+    input  logic [$clog2(DEPTH)-1:0]                    write_address,
+    input  logic [        WIDTH-1:0]                    write_data,
+    input  logic [              1:0]                    read_enable,
+    input  logic [              1:0][$clog2(DEPTH)-1:0] read_address,
+    output logic [              1:0][        WIDTH-1:0] read_data
 );
 
   for (genvar port = 0; port < 2; port++) begin : g_copy

@@ -88,13 +88,13 @@ module dmsn_axi_read
   // carry here, the high half when the request is loaded into AR. Both
   // halves of the base are taken here, so that a base write landing between
   // the two stages cannot give an address mixed from two values.
-  logic                 fill_valid_q;
-  fill_id_t             fill_id_q;
-  logic [  HALF_BITS:0] fill_low_q;
-  logic [HALF_BITS-1:0] fill_base_high_q;
-  record_t              fill_index;
-  logic                 fill_take;
-  logic                 fill_advance;
+  logic                     fill_valid_q;
+  fill_id_t                 fill_id_q;
+  logic     [  HALF_BITS:0] fill_low_q;
+  logic     [HALF_BITS-1:0] fill_base_high_q;
+  record_t                  fill_index;
+  logic                     fill_take;
+  logic                     fill_advance;
 
   assign axi_cache_ready = !fill_valid_q || fill_advance;
   assign fill_take = cache_axi_valid && axi_cache_ready;
@@ -194,16 +194,16 @@ module dmsn_axi_read
   // R routing
   // ==========================================================================
 
-  logic                     rready_q;
-  logic                     beat_take;
-  logic                     beat_ring;
-  logic                     beat_error;
-  logic                     cache_valid_q;
-  logic                     command_valid_q;
-  fill_id_t                 beat_id_q;
-  logic [AXI_DATA_BITS-1:0] beat_data_q;
-  logic                     beat_last_q;
-  logic                     beat_error_q;
+  logic                         rready_q;
+  logic                         beat_take;
+  logic                         beat_ring;
+  logic                         beat_error;
+  logic                         cache_valid_q;
+  logic                         command_valid_q;
+  fill_id_t                     beat_id_q;
+  logic     [AXI_DATA_BITS-1:0] beat_data_q;
+  logic                         beat_last_q;
+  logic                         beat_error_q;
 
   assign m_axi_rready = rready_q;
   assign beat_take = m_axi_rvalid && rready_q;

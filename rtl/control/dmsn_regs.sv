@@ -294,26 +294,26 @@ module dmsn_regs
   // Read channel
   // ==========================================================================
 
-  logic                       arready_q;
-  logic                       read_held_q;
-  logic  [AXIL_ADDR_BITS-1:0] read_address_q;
-  logic                       rvalid_q;
-  word_t                      rdata_q;
-  logic  [               1:0] rresp_q;
-  logic                       read_fire;
-  logic                       read_held_next;
-  word_t                      read_value;
-  logic                       read_known;
-  word_t                      current_gen_high_q;
-  word_t                      oldest_gen_high_q;
-  word_t                      filter_map_word;
-  word_t                      status_word;
-  word_t                      key_status_word;
-  word_t                      reassembly_status_word;
-  counter_index_t             counter_index;
-  cache_retired_t             cache_retired_q;
-  logic                       read_counter;
-  logic                       read_key;
+  logic                                arready_q;
+  logic                                read_held_q;
+  logic           [AXIL_ADDR_BITS-1:0] read_address_q;
+  logic                                rvalid_q;
+  word_t                               rdata_q;
+  logic           [               1:0] rresp_q;
+  logic                                read_fire;
+  logic                                read_held_next;
+  word_t                               read_value;
+  logic                                read_known;
+  word_t                               current_gen_high_q;
+  word_t                               oldest_gen_high_q;
+  word_t                               filter_map_word;
+  word_t                               status_word;
+  word_t                               key_status_word;
+  word_t                               reassembly_status_word;
+  counter_index_t                      counter_index;
+  cache_retired_t                      cache_retired_q;
+  logic                                read_counter;
+  logic                                read_key;
 
   assign read_fire = read_held_q && !rvalid_q;
   assign read_counter = counter_address(read_address_q[AXIL_ADDR_BITS-1:3]);

@@ -56,8 +56,7 @@ module dmsn_regs_config
       ADDRESS_HOLD_WINDOW:
       write_merged = merge(word_t'(hold_window_q), write_data_q, write_strobe_q);
       ADDRESS_HOLD_LIMIT: write_merged = merge(hold_limit_q, write_data_q, write_strobe_q);
-      ADDRESS_TABLE_BASE1_LO:
-      write_merged = merge(table_base1[31:0], write_data_q, write_strobe_q);
+      ADDRESS_TABLE_BASE1_LO: write_merged = merge(table_base1[31:0], write_data_q, write_strobe_q);
       ADDRESS_TABLE_BASE1_HI:
       write_merged = merge(table_base1[63:32], write_data_q, write_strobe_q);
       default: write_merged = merge('0, write_data_q, write_strobe_q);

@@ -76,9 +76,9 @@ module dmsn_ingress
     output logic                             ingress_reassembly_release_ready,
 
     // Release
-    input logic               release_ingress_tag_free,
-    input logic               release_ingress_lines_free_valid,
-    input logic [LINE_BITS:0] release_ingress_lines_free_count,
+    input logic                          release_ingress_tag_free,
+    input logic                          release_ingress_lines_free_valid,
+    input logic [           LINE_BITS:0] release_ingress_lines_free_count,
     input logic                          release_ingress_settle_valid,
     input tag_t                          release_ingress_settle_tag,
     input logic [REPORT_CHARGE_BITS-1:0] release_ingress_settle_beats,
@@ -112,54 +112,54 @@ module dmsn_ingress
   // Stage 0: arbiter and acceptance
   // ==========================================================================
 
-  logic                              ready_q;
-  logic                              in_packet_q;
-  logic                              packet_released_q;
-  logic        [     BEATS_BITS-1:0] packet_beats_q;
-  logic                              packet_cut_q;
-  filter_map_t                       packet_map_q;
-  logic        [LINE_COUNT_BITS-1:0] free_lines_q;
-  logic        [    CREDIT_BITS-1:0] credits_q;
-  logic        [ TAG_COUNT_BITS-1:0] free_tags_q;
-  logic        [       GAP_BITS-1:0] gap_q;
-  logic                              within_allowance;
-  logic                              hold_spacing;
-  logic        [                3:0] enable_history_q;
-  logic                              rate_ready;
-  logic                              context_init_done;
+  logic                                 ready_q;
+  logic                                 in_packet_q;
+  logic                                 packet_released_q;
+  logic           [     BEATS_BITS-1:0] packet_beats_q;
+  logic                                 packet_cut_q;
+  filter_map_t                          packet_map_q;
+  logic           [LINE_COUNT_BITS-1:0] free_lines_q;
+  logic           [    CREDIT_BITS-1:0] credits_q;
+  logic           [ TAG_COUNT_BITS-1:0] free_tags_q;
+  logic           [       GAP_BITS-1:0] gap_q;
+  logic                                 within_allowance;
+  logic                                 hold_spacing;
+  logic           [                3:0] enable_history_q;
+  logic                                 rate_ready;
+  logic                                 context_init_done;
 
-  logic                              release_pending;
-  logic                              decision_wait_q;
-  logic                              from_release;
-  logic                              base_ready;
-  logic                              accept_port;
-  logic                              accept_release;
-  logic        [      BEAT_BITS-1:0] in_data;
-  logic        [     BEAT_BYTES-1:0] in_keep;
-  logic                              in_last;
-  tuser_in_t                         in_user;
-  logic                              in_cut;
+  logic                                 release_pending;
+  logic                                 decision_wait_q;
+  logic                                 from_release;
+  logic                                 base_ready;
+  logic                                 accept_port;
+  logic                                 accept_release;
+  logic           [      BEAT_BITS-1:0] in_data;
+  logic           [     BEAT_BYTES-1:0] in_keep;
+  logic                                 in_last;
+  tuser_in_t                            in_user;
+  logic                                 in_cut;
 
-  logic                              may_open_line;
-  logic                              lines_ready;
-  logic                              accept;
-  logic                              accept_first;
-  logic                              has_bytes;
-  logic        [     BEATS_BITS-1:0] beats_before;
-  logic                              cut_before;
-  logic                              cut_event;
-  logic                              takes;
-  logic                              opens_line;
-  logic        [                1:0] lines_used;
-  logic                              first_ready;
+  logic                                 may_open_line;
+  logic                                 lines_ready;
+  logic                                 accept;
+  logic                                 accept_first;
+  logic                                 has_bytes;
+  logic           [     BEATS_BITS-1:0] beats_before;
+  logic                                 cut_before;
+  logic                                 cut_event;
+  logic                                 takes;
+  logic                                 opens_line;
+  logic           [                1:0] lines_used;
+  logic                                 first_ready;
 
   // Refunds of diverted beats at stage 3
-  logic                              refund;
-  logic        [                1:0] refund_lines;
-  logic                              refund_tag;
+  logic                                 refund;
+  logic           [                1:0] refund_lines;
+  logic                                 refund_tag;
 
   // Policing of the accepted beat
-  packet_police_t police_accept;
+  packet_police_t                       police_accept;
 
   // Released beats take a packet boundary ahead of the port and then keep
   // the input until their last beat

@@ -17,7 +17,7 @@ module dmsn_rate_match
     input logic last_s3_divert,
 
     // Record fills in flight
-    input logic                          cache_ingress_fill_pending,
+    input logic cache_ingress_fill_pending,
 
     // Lowered and settled charges
     input logic                          collector_ingress_lower,
@@ -64,7 +64,7 @@ module dmsn_rate_match
   tag_t                        next_q;
   count_t                      record_count_q;
   charge_t                     head_paid_q;
-  charge_t  [     CHARGE_SLOTS-1:0] charge_q;
+  charge_t  [CHARGE_SLOTS-1:0] charge_q;
 
   logic                        repay;
   logic                        records_any;
@@ -110,10 +110,12 @@ module dmsn_rate_match
   assign records_any = (record_count_q != '0);
 
   // Events on the charges in the window
-  assign lower_hit = collector_ingress_lower
-                   && in_window(collector_ingress_lower_tag, head_q, record_count_q);
-  assign settle_hit = release_ingress_settle_valid
-                    && in_window(release_ingress_settle_tag, head_q, record_count_q);
+  assign lower_hit = collector_ingress_lower && in_window(
+      collector_ingress_lower_tag, head_q, record_count_q
+  );
+  assign settle_hit = release_ingress_settle_valid && in_window(
+      release_ingress_settle_tag, head_q, record_count_q
+  );
   assign lower_at_head = lower_hit && (collector_ingress_lower_tag == head_q);
   assign settle_at_head = settle_hit && (release_ingress_settle_tag == head_q);
 
