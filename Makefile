@@ -38,12 +38,27 @@ hash-tables:
 SLANG_FLAGS := -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-port \
   -Wno-unused-but-set-net -Wno-useless-cast
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
 
 lint-%:
 	verilator --lint-only -Wall --timing -Irtl lint/verilator.vlt -F rtl/dmsn_$*.f \
 	  -F rtl/checkers/dmsn_checkers.f --top-module dmsn_top_$*
 	slang --top dmsn_top_$* -F rtl/dmsn_$*.f -F rtl/checkers/dmsn_checkers.f $(SLANG_FLAGS)
+
+# Every SystemVerilog file must parse and be left unchanged by the formatter
+# with the committed flags. The formatter's verify mode passes a file that
+# does not parse, so the syntax check runs first.
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/*/*.sv formal/*.sv formal/*/*.sv syn/*.sv \
+  dv/*/*.sv dv/*/*/*.sv))
+FORMAT_FLAGS := --flagfile=lint/verible_format.flags
+
+lint-format:
+	@verible-verilog-syntax $(FORMAT_FILES)
+	@status=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 \
+	    || { echo "$$file: not formatted"; status=1; }; \
+	done; \
+	echo "$(words $(FORMAT_FILES)) files checked for format"; exit $$status
 
 # ----------------------------------------------------------------------------
 # Tests
