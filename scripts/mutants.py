@@ -112,7 +112,7 @@ def candidates(unit, since=None, only=None, span=None):
         fresh = added_lines(path, since) if since else None
         copies = {}
         for number, text in enumerate(path.read_text().splitlines(), start=1):
-            copies[text.strip()] = copies.get(text.strip(), 0) + 1
+            copies[blanks_collapsed(text)] = copies.get(blanks_collapsed(text), 0) + 1
             if since and fresh is not None and number not in fresh:
                 continue
             if span and not span[0] <= number <= span[1]:
@@ -120,7 +120,7 @@ def candidates(unit, since=None, only=None, span=None):
             if "rst_n" in text or SKIP.match(text) or mutate(text) is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
-            rows.append((name, number, kind, text, copies[text.strip()]))
+            rows.append((name, number, kind, text, copies[blanks_collapsed(text)]))
     return rows
 
 
@@ -195,11 +195,38 @@ def read_follows():
                                           delimiter="\t")}
 
 
-def copies(path, text):
+def blanks_collapsed(text):
+    return " ".join(text.split())
+
+
+def statements(path, text):
+    """Places of text in path as (first line index, line count).
+
+    Blanks are collapsed before the compare, and a statement that the
+    formatter wrapped over several lines is matched as the lines joined.
+    """
     if not path.exists():
         return []
-    return [place for place, line in enumerate(path.read_text().splitlines())
-            if line.strip() == text]
+    wanted = blanks_collapsed(text)
+    lines = [blanks_collapsed(line) for line in path.read_text().splitlines()]
+    places = []
+    for first, line in enumerate(lines):
+        if not line or not wanted.startswith(line):
+            continue
+        joined = line
+        for last in range(first, min(first + 8, len(lines))):
+            if last > first:
+                joined = blanks_collapsed(joined + " " + lines[last])
+            if joined == wanted:
+                places.append((first, last - first + 1))
+                break
+            if not wanted.startswith(joined):
+                break
+    return places
+
+
+def copies(path, text):
+    return [first for first, _ in statements(path, text)]
 
 
 def locate(row, root=ROOT):
@@ -322,9 +349,10 @@ def apply(row, folder):
     name, index = place
     row["found"] = f"{name}:{index + 1}"
     path = folder / name
+    span = dict(statements(path, row["old"]))[index]
     lines = path.read_text().splitlines(keepends=True)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    lines[index:index + span] = [indent + row["new"] + "\n"]
     path.write_text("".join(lines))
     return None
 
