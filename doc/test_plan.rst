@@ -1203,3 +1203,26 @@ Cover point                 Stimulus
                             0x3FF must complete. top_descriptor (code_order) adds ROW ahead of
                             HEAD and NOT_FOUND.
 =========================== ======================================================================
+
+Lint and Format
+===============
+
+``make lint`` runs Verilator with ``-Wall`` and slang on each build with its
+checkers, and then the format check. Every SystemVerilog file of ``rtl/``,
+``formal/``, ``syn/`` and ``dv/`` must parse (``verible-verilog-syntax``) and
+must be left unchanged by ``verible-verilog-format --verify`` with the flags in
+``lint/verible_format.flags``, which are the formatter's defaults written out.
+The syntax check runs first, because the formatter's verify mode passes a
+file that it cannot parse. The lint waivers are listed with their reasons in
+``lint/verilator.vlt`` and the Makefile.
+
+A format fence (``verilog_format: off`` and ``on``) keeps a span of a file as
+written. The table lists every fence.
+
+========================= ============================= ==========================================
+File                      Span                          Reason
+========================= ============================= ==========================================
+``rtl/dmsn_hash_pkg.sv``  ``BUCKET_MATRIX`` and         The formatter would put one 22-bit
+                          ``CLASS_CONSTANT``            constant a line and lose the table's
+                                                        columns. The generator writes the fence
+========================= ============================= ==========================================

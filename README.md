@@ -75,7 +75,7 @@ on 8 cores, against an aim of half an hour.
 
 | Target           | What it does                                                                |
 |------------------|-----------------------------------------------------------------------------|
-| `make lint`      | Verilator `-Wall` and slang on each build                                   |
+| `make lint`      | Verilator `-Wall` and slang on each build, and the Verible format check     |
 | `make elab`      | Synthesis elaboration of each build                                         |
 | `make ci`        | Lint beside elab, then mutants beside formal, then coverage                 |
 | `make test`      | Every unit and top-level cocotb test on the simulator (not in CI)           |
