@@ -13,6 +13,18 @@ filelist=$5
 shift 5
 
 root=$(pwd)
+
+# Paths may be given from the repository or whole
+whole() {
+  case $1 in
+    /*) echo "$1" ;;
+    *) echo "$root/$1" ;;
+  esac
+}
+outdir=$(whole "$outdir")
+test_dir=$(whole "$test_dir")
+filelist=$(whole "$filelist")
+
 mkdir -p "$outdir"
 rm -f "$outdir/results.xml"
 
@@ -20,8 +32,8 @@ export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
 export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
 export COCOTB_TEST_MODULES=$test_module
 export COCOTB_TOPLEVEL=$toplevel
-export COCOTB_RESULTS_FILE=$root/$outdir/results.xml
-export PYTHONPATH=$root/$test_dir:$root/dv/lib:${PYTHONPATH:-}
+export COCOTB_RESULTS_FILE=$outdir/results.xml
+export PYTHONPATH=$test_dir:$root/dv/lib:${PYTHONPATH:-}
 export DMSN_ROOT=$root
 seed=${SEED:-1}
 export COCOTB_RANDOM_SEED=$seed
@@ -37,5 +49,5 @@ cd "$outdir"
 poppy sim --timescale 1ns/1ps \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
   "${start_options[@]}" \
-  -F "$root/$filelist" "$@" --top "$toplevel" > sim.log 2>&1 || true
+  -F "$filelist" "$@" --top "$toplevel" > sim.log 2>&1 || true
 tail -n 40 sim.log
