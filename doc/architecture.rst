@@ -143,7 +143,11 @@ cache's widths, types and placement functions. The handshakes, output lanes
 and lookup conservation are checked by ``dmsn_cache_checker`` and the parity,
 scrub and repairs by ``dmsn_cache_parity_checker``, both bound to
 ``dmsn_cache``. The fills, wait lists and completions are checked by
-``dmsn_cache_fill_checker``, bound to ``dmsn_cache_misses``.
+``dmsn_cache_fill_checker``, bound to ``dmsn_cache_misses``. The list heads,
+tails and links of the waiting pool are checked by
+``dmsn_cache_waits_checker``, bound to ``dmsn_cache_waits``, and the retired
+ways that the parity checker reads by ``dmsn_cache_health_checker``, bound to
+``dmsn_cache_health``.
 
 The ingress top module ``dmsn_ingress`` keeps the S0 arbiter and the registers
 between the stages, and gives S1, S3 and S4 a submodule each
@@ -153,7 +157,9 @@ The beat record passed between the stages is declared in the package
 ``dmsn_ingress_police_checker`` and ``dmsn_ingress_hold_checker`` are bound to
 ``dmsn_ingress``, ``dmsn_ingress_context_checker`` to ``dmsn_flow_context``,
 and ``dmsn_ingress_rate_checker`` to ``dmsn_rate_match`` beside
-``dmsn_rate_match_checker``.
+``dmsn_rate_match_checker``. The context checker checks the context writes
+against ingress stages 3 and 4, which it copies from the stage 1 ports, and
+the ingress checker checks that copy against the stages themselves.
 
 The register block's top module ``dmsn_regs`` keeps the AXI4-Lite port and the
 read mux, and the configuration, interrupt, key, counter and policing
@@ -165,16 +171,42 @@ through the package ``dmsn_regs_pkg``. ``dmsn_regs_checker``,
 ``dmsn_regs_interrupts_cover`` are bound to ``dmsn_regs_interrupts``, and
 ``dmsn_regs_keys_checker`` and ``dmsn_regs_keys_cover`` to ``dmsn_regs_keys``.
 
-The Bloom array has four bound checkers, one for each feature.
-``dmsn_bloom_write_checker`` is bound to the filter write path
-(``dmsn_bloom_write``) and checks the write port, the background clear, the
-family and holds-bits flags and the write sources.
+The Bloom array has five bound checkers. ``dmsn_bloom_write_checker`` is
+bound to the filter write path (``dmsn_bloom_write``) and checks the write
+port, the background clear, the family and holds-bits flags, the write
+sources and the words that sets and repairs write.
 ``dmsn_bloom_probe_checker``, ``dmsn_bloom_scrub_checker`` and
 ``dmsn_bloom_parity_checker`` are bound to ``dmsn_bloom`` and check, in that
 order, the probes and the beat's fail flag, the visits of the scrub pointer,
-and the sets, repairs and parity errors. The command engine's cover points are
-in ``dmsn_command_cover``, in a file of its own beside
-``dmsn_command_checker``.
+and the sets, repairs and parity errors. ``dmsn_bloom_repair_checker`` is
+bound to the scrub (``dmsn_bloom_scrub``) and covers its repair walk. The
+write and parity checkers follow the sets and repairs with the same ghost,
+``dmsn_bloom_parity_ghost``. The command engine's cover points are in
+``dmsn_command_cover``, in a file of its own beside ``dmsn_command_checker``,
+and the prefetch buffer and the extension rows in use have checkers of their
+own, ``dmsn_command_fetch_checker`` and ``dmsn_command_rows_checker``.
+
+The table gives the checkers bound to submodules of the collector, the
+reassembly buffer, release and the tracker.
+
+===================================== ============================= ====================================
+Checker                               Bound to                      Checks
+===================================== ============================= ====================================
+``dmsn_police_checker``               ``dmsn_police``               Head beat level, budget and burst
+``dmsn_reassembly_free_list_checker`` ``dmsn_reassembly_free_list`` Indexes a free list can hand out
+``dmsn_reassembly_reader_checker``    ``dmsn_reassembly_reader``    Room in the reader's queues
+``dmsn_reorder_checker``              ``dmsn_reorder``              Head order and report slots
+``dmsn_egress_checker``               ``dmsn_egress``               Output and sent queues, report setup
+``dmsn_tracker_entries_checker``      ``dmsn_tracker_entries``      Entry states and immediate writes
+===================================== ============================= ====================================
+
+A checker reads only the ports and signals of the module it is bound to.
+Where a property needs a signal of a submodule, it reads the submodule's
+port, and the submodule's checker ties that port to the signal behind it.
+Where it needs a signal of the parent, the checker of the submodule keeps a
+copy made from its own ports, and the parent's checker ties the copy to the
+signal. Two checkers still read signals one level down by name, as
+Damson-DPI Known Issues, section Weaknesses, lists.
 
 Unit Interfaces
 ===============

@@ -831,8 +831,9 @@ Properties
 The harness keeps two ghosts: the whole part of the head beat's level in the
 first cycle after its load, with the candidates it has emitted since, and
 whether the packet in flight has dropped a hit of a charged beat, at the end
-of a beat or by a skip. The table gives the properties, each also written as
-concurrent SVA in ``dmsn_collector_checker``.
+of a beat or by a skip. The table gives the properties. Each is also written
+as concurrent SVA, ``police_within_level`` in ``dmsn_police_checker`` and
+``police_flag_on_drop`` in ``dmsn_collector_checker``.
 
 ======================= ============================================== ========= =========
 Property                Statement                                      Kind      Task
@@ -1423,12 +1424,13 @@ The tracker invariants and the harness invariants of release exist only in
 the proofs.
 
 The reassembly checker is not bound into the unit and has no concurrent
-form. Each of its terms repeats a term of the unit's own bound checker,
+form. Each of its terms repeats a term of the unit's own bound checkers,
 ``rtl/checkers/dmsn_reassembly_checker.sv`` (lines and descriptors taken and
 given once, the free list totals, the segment order within an entry, every
 segment of an entry released, beats only from a releasing entry and joins
-with room), which already runs in every test whose design contains the
-buffer. The simulation side of these rules is left to that checker.
+with room) and the free list checker beside it, which already run in every
+test whose design contains the buffer. The simulation side of these rules is
+left to those checkers.
 
 Limits
 ======

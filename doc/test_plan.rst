@@ -988,13 +988,13 @@ Checker                          Cover point                                   H
 \                                ``end_mark``                                  A bare end mark is sent
 \                                ``police_exceed_by_one``                      A charged beat's hits exceed its level by one
 \                                ``police_drop_whole_beat``                    A charged beat drops every hit
-\                                ``police_refill_across_beats``                A queued beat carries the refill of an unqueued beat
+\                                ``police_skip_beat``                          A load skips a charged beat with no budget
+\                                ``police_skip_at_packet_end``                 A skip is taken as the packet before it ends
+``dmsn_police_checker``          ``police_refill_across_beats``                A queued beat carries the refill of an unqueued beat
 \                                ``police_group_forward``                      A packet takes the level of the packet before it, of its
                                                                                group
 \                                ``police_fresh_start``                        A fresh packet starts at its burst
 \                                ``police_failing_beat``                       A charged beat with the failing mark keeps its hits
-\                                ``police_skip_beat``                          A load skips a charged beat with no budget
-\                                ``police_skip_at_packet_end``                 A skip is taken as the packet before it ends
 ``dmsn_tracker_checker``         ``tracker_full``                              A candidate waits with every tracker entry in use
 \                                ``extension_walk``                            A candidate goes on to an extension row
 \                                ``chain_limit_error``                         A candidate reaches CHAIN_LIMIT with rows left
@@ -1120,8 +1120,9 @@ Checker                          Cover point                                   H
 \                                ``probe_forced_hit``                          A probe reads a failing word whose probed bit is clear
 \                                ``probe_failed_while_written``                A probe read fails in a segment written in that cycle
 \                                ``beat_failing_to_collector``                 A beat reaches the collector with the failing mark
-``dmsn_bloom_scrub_checker``     ``scrub_waits_for_clear``                     The scrub waits at its word for a background clear
-\                                ``scrub_pass_completed``                      A filter scrub pass completes
+``dmsn_bloom_scrub_checker``     ``scrub_pass_completed``                      A filter scrub pass completes
+``dmsn_bloom_repair_checker``    ``scrub_waits_for_clear``                     The scrub waits at its word for a background clear
+\                                ``reset_during_repair``                       ``rst_n`` falls while a filter repair is under way
 ``dmsn_bloom_parity_checker``    ``repair_from_shadow_a``                      A repair writes a segment from shadow A
 \                                ``repair_from_shadow_b``                      A repair writes a segment from shadow B
 \                                ``hard_both_shadows``                         A repair finds both shadows of a segment failing
@@ -1137,7 +1138,6 @@ Checker                          Cover point                                   H
 \                                ``again_hard_logged_here``                    A segment failing again after its repair is logged HARD at
                                                                                its segment and word
 \                                ``filter_hard_step``                          FILTER_HARD counts the hard errors of one cycle
-\                                ``reset_during_repair``                       ``rst_n`` falls while a filter repair is under way
 \                                ``reset_during_repair_write``                 ``rst_n`` falls with a repair write in the pipeline
 ``dmsn_top_checker``             ``rebuild_under_traffic``                     A REBUILD runs with a beat in the front pipeline or a packet
                                                                                in progress

@@ -12,10 +12,6 @@ module dmsn_bloom_parity_checker
     input logic          command_bloom_write_valid,
     input filter_write_t command_bloom_write,
     input logic          bloom_command_write_ready,
-    input logic          sweep_write,
-    input logic          clear_busy,
-    input logic          clear_every,
-    input filter_t       clear_filter,
 
     // Set completions
     input logic bloom_command_set_done,
@@ -45,23 +41,18 @@ module dmsn_bloom_parity_checker
     input logic                                           scrub_hard_valid,
     input filter_t                                        scrub_hard_filter,
     input logic           [       HASHES-1:0]             scrub_hard_segments,
-    input logic                                           scrub_repairing,
     input counter_steps_t                                 bloom_counts,
     input causes_t                                        bloom_causes,
     input parity_event_t                                  bloom_regs_parity_event
 );
 
   localparam int WORD_ADDRESS_BITS = $clog2(WORDS);
-  localparam int OFFSET_BITS = $clog2(FILTER_WORD_BITS);
 
   // A repair lands two cycles after it is taken, and a check returns two
   // cycles after its read
   localparam int REPAIR_BLIND = 4;
 
-  typedef logic [FILTER_WORD_BITS-1:0] data_t;
-  typedef logic [FILTER_STORED_BITS-1:0] word_t;
   typedef logic [WORD_ADDRESS_BITS-1:0] word_address_t;
-  typedef logic [OFFSET_BITS-1:0] offset_t;
 
   // ==========================================================================
   // Set accepts
@@ -77,17 +68,12 @@ module dmsn_bloom_parity_checker
   // Ghost of sets and repairs
   // ==========================================================================
 
-  // The ghost follows each set and repair from its accept, picks the source
-  // of every segment from the RAM ports (a write to the same word in either
-  // of the two cycles before the write, the newer first, else a passing
-  // shadow, A first) and checks the word written. A failing shadow is never
-  // a source.
+  // The write path's checker holds the same ghost against the words written
   logic repair_accept;
   logic ghost_valid_s1;
   logic ghost_repair_s1;
   filter_t ghost_filter_s1;
   word_address_t [HASHES-1:0] ghost_word_s1;
-  offset_t [HASHES-1:0] ghost_offset_s1;
   logic [HASHES-1:0] ghost_mask_s1;
 
   logic ghost_valid_s2;
@@ -96,125 +82,52 @@ module dmsn_bloom_parity_checker
   word_address_t [HASHES-1:0] ghost_word_s2;
   logic [HASHES-1:0] ghost_mask_s2;
   logic [HASHES-1:0] ghost_lost_s2;
-  word_t [HASHES-1:0] ghost_data_s2;
+  logic [HASHES-1:0][FILTER_STORED_BITS-1:0] ghost_data_s2;
   logic [HASHES-1:0] ghost_from_a_s2;
   logic [HASHES-1:0] ghost_from_b_s2;
 
-  logic [FILTERS-1:0][HASHES-1:0] write_enable_q;
-  word_address_t [HASHES-1:0] write_address_q;
-  word_t [HASHES-1:0] write_data_q;
+  logic ghost_set_lost;
+  logic [HASHES-1:0] ghost_written;
 
   assign repair_accept = repair_valid && repair_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ghost_valid_s1 <= 1'b0;
-      ghost_valid_s2 <= 1'b0;
-      write_enable_q <= '0;
-    end else begin
-      ghost_valid_s1 <= set_accept || repair_accept;
-      ghost_valid_s2 <= ghost_valid_s1;
-      write_enable_q <= segment_write_enable;
-    end
-  end
+  dmsn_bloom_parity_ghost #(
+      .WORDS(WORDS)
+  ) u_ghost (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .set_accept           (set_accept),
+      .command_bloom_write  (command_bloom_write),
+      .repair_accept        (repair_accept),
+      .repair_filter        (repair_filter),
+      .repair_segments      (repair_segments),
+      .scrub_word           (scrub_word),
+      .segment_write_enable (segment_write_enable),
+      .segment_write_address(segment_write_address),
+      .segment_write_data   (segment_write_data),
+      .shadow_a_read_data   (shadow_a_read_data),
+      .shadow_b_read_data   (shadow_b_read_data),
+      .ghost_valid_s1       (ghost_valid_s1),
+      .ghost_repair_s1      (ghost_repair_s1),
+      .ghost_filter_s1      (ghost_filter_s1),
+      .ghost_word_s1        (ghost_word_s1),
+      .ghost_mask_s1        (ghost_mask_s1),
+      .ghost_valid_s2       (ghost_valid_s2),
+      .ghost_repair_s2      (ghost_repair_s2),
+      .ghost_filter_s2      (ghost_filter_s2),
+      .ghost_word_s2        (ghost_word_s2),
+      .ghost_mask_s2        (ghost_mask_s2),
+      .ghost_lost_s2        (ghost_lost_s2),
+      .ghost_data_s2        (ghost_data_s2),
+      .ghost_from_a_s2      (ghost_from_a_s2),
+      .ghost_from_b_s2      (ghost_from_b_s2),
+      .ghost_set_lost       (ghost_set_lost),
+      .ghost_written        (ghost_written)
+  );
 
-  always_ff @(posedge clk) begin
-    write_address_q <= segment_write_address;
-    write_data_q    <= segment_write_data;
-    if (set_accept) begin
-      ghost_repair_s1 <= 1'b0;
-      ghost_filter_s1 <= command_bloom_write.filter;
-      ghost_mask_s1   <= '1;
-      for (int segment = 0; segment < HASHES; segment++) begin
-        ghost_word_s1[segment]   <= command_bloom_write.index[segment][HASH_BITS-1:OFFSET_BITS];
-        ghost_offset_s1[segment] <= command_bloom_write.index[segment][OFFSET_BITS-1:0];
-      end
-    end else begin
-      ghost_repair_s1 <= 1'b1;
-      ghost_filter_s1 <= repair_filter;
-      ghost_mask_s1   <= repair_segments;
-      for (int segment = 0; segment < HASHES; segment++) begin
-        ghost_word_s1[segment]   <= scrub_word;
-        ghost_offset_s1[segment] <= '0;
-      end
-    end
-  end
-
-  word_t [HASHES-1:0] ghost_data;
-  logic  [HASHES-1:0] ghost_lost;
-  logic  [HASHES-1:0] ghost_from_a;
-  logic  [HASHES-1:0] ghost_from_b;
-
-  always_comb begin
-    for (int segment = 0; segment < HASHES; segment++) begin
-      word_t shadow_a;
-      word_t shadow_b;
-      data_t source;
-      shadow_a = shadow_a_read_data[ghost_filter_s1][segment];
-      shadow_b = shadow_b_read_data[ghost_filter_s1][segment];
-      ghost_from_a[segment] = 1'b0;
-      ghost_from_b[segment] = 1'b0;
-      ghost_lost[segment] = 1'b0;
-      if (segment_write_enable[ghost_filter_s1][segment]
-          && segment_write_address[segment] == ghost_word_s1[segment]) begin
-        source = segment_write_data[segment][FILTER_WORD_BITS-1:0];
-      end else if (write_enable_q[ghost_filter_s1][segment]
-                   && write_address_q[segment] == ghost_word_s1[segment]) begin
-        source = write_data_q[segment][FILTER_WORD_BITS-1:0];
-      end else if (!(^shadow_a)) begin
-        source = shadow_a[FILTER_WORD_BITS-1:0];
-        ghost_from_a[segment] = 1'b1;
-      end else if (!(^shadow_b)) begin
-        source = shadow_b[FILTER_WORD_BITS-1:0];
-        ghost_from_b[segment] = 1'b1;
-      end else begin
-        source = '0;
-        ghost_lost[segment] = ghost_mask_s1[segment];
-      end
-      if (!ghost_repair_s1) begin
-        source |= data_t'(1) << ghost_offset_s1[segment];
-      end
-      ghost_data[segment] = {^source, source};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ghost_repair_s2 <= ghost_repair_s1;
-    ghost_filter_s2 <= ghost_filter_s1;
-    ghost_word_s2   <= ghost_word_s1;
-    ghost_mask_s2   <= ghost_mask_s1;
-    ghost_data_s2   <= ghost_data;
-    ghost_lost_s2   <= ghost_lost;
-    ghost_from_a_s2 <= ghost_from_a;
-    ghost_from_b_s2 <= ghost_from_b;
-  end
-
-  logic ghost_set_lost;
-  logic [HASHES-1:0] ghost_written;
-  logic ghost_write_match;
-
-  always_comb begin
-    ghost_set_lost = ghost_valid_s2 && !ghost_repair_s2 && (ghost_lost_s2 != '0);
-    ghost_write_match = 1'b1;
-    for (int segment = 0; segment < HASHES; segment++) begin
-      ghost_written[segment] = ghost_valid_s2 && ghost_mask_s2[segment]
-                             && !ghost_lost_s2[segment] && !ghost_set_lost;
-      for (int filter = 0; filter < FILTERS; filter++) begin
-        if (!sweep_write && segment_write_enable[filter][segment]
-            != (ghost_written[segment] && ghost_filter_s2 == filter_t'(filter))) begin
-          ghost_write_match = 1'b0;
-        end
-      end
-      if (ghost_written[segment] && !sweep_write
-          && (segment_write_address[segment] != ghost_word_s2[segment]
-              || segment_write_data[segment] != ghost_data_s2[segment])) begin
-        ghost_write_match = 1'b0;
-      end
-    end
-  end
-
-  write_from_passing_word :
-  assert property (@(posedge clk) disable iff (!rst_n) ghost_write_match);
+  // The words written are checked by the write path's checker
+  wire ghost_unused;
+  assign ghost_unused = ^ghost_data_s2;
 
   set_failed_on_lost_word :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,13 +148,6 @@ module dmsn_bloom_parity_checker
   // ==========================================================================
   // Repairs
   // ==========================================================================
-
-  logic clearing_repair_filter;
-
-  assign clearing_repair_filter = clear_busy && (clear_every || clear_filter == repair_filter);
-
-  repair_not_under_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) repair_accept |-> !clearing_repair_filter);
 
   repair_not_with_set :
   assert property (@(posedge clk) disable iff (!rst_n) repair_accept |-> !set_accept);
@@ -519,18 +425,11 @@ module dmsn_bloom_parity_checker
   // Reset covers
   // ==========================================================================
 
-  // These take no disable iff, because the reset itself is the event. Reset
+  // This takes no disable iff, because the reset itself is the event. Reset
   // is asserted between two clock edges, so the sequence holds when the last
-  // edge before it saw the repair under way. The first edge after power-on
-  // always samples rst_n low, so a random start state is never counted.
-  logic repair_in_progress;
-
-  assign repair_in_progress = scrub_repairing || (ghost_valid_s1 && ghost_repair_s1)
-                            || (ghost_valid_s2 && ghost_repair_s2);
-
-  reset_during_repair :
-  cover property (@(posedge clk) rst_n && repair_in_progress ##1 !rst_n);
-
+  // edge before it saw the repair write under way. The first edge after
+  // power-on always samples rst_n low, so a random start state is never
+  // counted.
   reset_during_repair_write :
   cover property (@(posedge clk)
     rst_n && ((ghost_valid_s1 && ghost_repair_s1) || (ghost_valid_s2 && ghost_repair_s2))
@@ -544,10 +443,6 @@ bind dmsn_bloom dmsn_bloom_parity_checker u_bloom_parity_checker (
     .command_bloom_write_valid(command_bloom_write_valid),
     .command_bloom_write      (command_bloom_write),
     .bloom_command_write_ready(bloom_command_write_ready),
-    .sweep_write              (u_write.sweep_write),
-    .clear_busy               (u_write.clear_busy),
-    .clear_every              (u_write.clear_every),
-    .clear_filter             (u_write.clear_filter),
     .bloom_command_set_done   (bloom_command_set_done),
     .bloom_command_set_failed (bloom_command_set_failed),
     .segment_write_enable     (segment_write_enable),
@@ -571,7 +466,6 @@ bind dmsn_bloom dmsn_bloom_parity_checker u_bloom_parity_checker (
     .scrub_hard_valid         (scrub_hard_valid),
     .scrub_hard_filter        (scrub_hard_filter),
     .scrub_hard_segments      (scrub_hard_segments),
-    .scrub_repairing          (u_scrub.state != '0),
     .bloom_counts             (bloom_counts),
     .bloom_causes             (bloom_causes),
     .bloom_regs_parity_event  (bloom_regs_parity_event)

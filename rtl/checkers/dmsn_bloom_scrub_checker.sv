@@ -25,7 +25,6 @@ module dmsn_bloom_scrub_checker
     input logic [      FILTERS-1:0][HASHES-1:0] shadow_check_fail,
     input logic                                 repair_valid,
     input logic                                 repair_ready,
-    input logic                                 scrub_waiting,
     input logic                                 scrub_pass_done
 );
 
@@ -169,9 +168,6 @@ module dmsn_bloom_scrub_checker
   // Cover points
   // ==========================================================================
 
-  scrub_waits_for_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) scrub_waiting);
-
   scrub_pass_completed :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_pass_done);
 
@@ -183,7 +179,7 @@ bind dmsn_bloom dmsn_bloom_scrub_checker u_bloom_scrub_checker (
     .bloom_init_done        (bloom_init_done),
     .hash_bloom_valid       (hash_bloom_valid),
     .hash_bloom_window_valid(hash_bloom_window_valid),
-    .shadow_scrub_read      (u_write.shadow_scrub_read),
+    .shadow_scrub_read      (shadow_scrub_read),
     .segment_fail_s3        (segment_fail_s3),
     .scrub_active           (scrub_active),
     .scrub_word             (scrub_word),
@@ -194,6 +190,5 @@ bind dmsn_bloom dmsn_bloom_scrub_checker u_bloom_scrub_checker (
     .shadow_check_fail      (shadow_check_fail),
     .repair_valid           (repair_valid),
     .repair_ready           (repair_ready),
-    .scrub_waiting          (u_scrub.deferred != '0),
     .scrub_pass_done        (scrub_pass_done)
 );

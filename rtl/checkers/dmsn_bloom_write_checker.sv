@@ -22,8 +22,16 @@ module dmsn_bloom_write_checker
     input filter_t       clear_filter,
     input logic          clear_done,
 
+    // Repairs at the scrub word
+    input logic    [$clog2(WORDS)-1:0] scrub_word,
+    input logic                        repair_valid,
+    input logic                        repair_ready,
+    input filter_t                     repair_filter,
+    input logic    [       HASHES-1:0] repair_segments,
+
     // RAM ports
     input logic [FILTERS-1:0][            HASHES-1:0]                         segment_write_enable,
+    input logic [ HASHES-1:0][     $clog2(WORDS)-1:0]                         segment_write_address,
     input logic [ HASHES-1:0][FILTER_STORED_BITS-1:0]                         segment_write_data,
     input logic [FILTERS-1:0][            HASHES-1:0][FILTER_STORED_BITS-1:0] shadow_a_read_data,
     input logic [FILTERS-1:0][            HASHES-1:0][FILTER_STORED_BITS-1:0] shadow_b_read_data,
@@ -114,6 +122,104 @@ module dmsn_bloom_write_checker
 
   sweep_progress :
   assert property (@(posedge clk) disable iff (!rst_n) clear_busy && !set_write |-> sweep_write);
+
+  // ==========================================================================
+  // Repairs
+  // ==========================================================================
+
+  logic repair_accept;
+  logic clearing_repair_filter;
+
+  assign repair_accept = repair_valid && repair_ready;
+  assign clearing_repair_filter = clear_busy && (clear_every || clear_filter == repair_filter);
+
+  repair_not_under_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_accept |-> !clearing_repair_filter);
+
+  // ==========================================================================
+  // Words written by sets and repairs
+  // ==========================================================================
+
+  // The same ghost as the filter array's parity checker, on the same nets.
+  // Every segment write outside a clear sweep must be one that the ghost
+  // expects, with the word and data it gives.
+  logic                                    ghost_valid_s1;
+  logic                                    ghost_repair_s1;
+  filter_t                                 ghost_filter_s1;
+  logic    [HASHES-1:0][$clog2(WORDS)-1:0] ghost_word_s1;
+  logic    [HASHES-1:0]                    ghost_mask_s1;
+  logic                                    ghost_valid_s2;
+  logic                                    ghost_repair_s2;
+  filter_t                                 ghost_filter_s2;
+  logic    [HASHES-1:0][$clog2(WORDS)-1:0] ghost_word_s2;
+  logic    [HASHES-1:0]                    ghost_mask_s2;
+  logic    [HASHES-1:0]                    ghost_lost_s2;
+  word_t   [HASHES-1:0]                    ghost_data_s2;
+  logic    [HASHES-1:0]                    ghost_from_a_s2;
+  logic    [HASHES-1:0]                    ghost_from_b_s2;
+  logic                                    ghost_set_lost;
+  logic    [HASHES-1:0]                    ghost_written;
+  logic                                    ghost_write_match;
+
+  dmsn_bloom_parity_ghost #(
+      .WORDS(WORDS)
+  ) u_ghost (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .set_accept           (set_accept),
+      .command_bloom_write  (command_bloom_write),
+      .repair_accept        (repair_accept),
+      .repair_filter        (repair_filter),
+      .repair_segments      (repair_segments),
+      .scrub_word           (scrub_word),
+      .segment_write_enable (segment_write_enable),
+      .segment_write_address(segment_write_address),
+      .segment_write_data   (segment_write_data),
+      .shadow_a_read_data   (shadow_a_read_data),
+      .shadow_b_read_data   (shadow_b_read_data),
+      .ghost_valid_s1       (ghost_valid_s1),
+      .ghost_repair_s1      (ghost_repair_s1),
+      .ghost_filter_s1      (ghost_filter_s1),
+      .ghost_word_s1        (ghost_word_s1),
+      .ghost_mask_s1        (ghost_mask_s1),
+      .ghost_valid_s2       (ghost_valid_s2),
+      .ghost_repair_s2      (ghost_repair_s2),
+      .ghost_filter_s2      (ghost_filter_s2),
+      .ghost_word_s2        (ghost_word_s2),
+      .ghost_mask_s2        (ghost_mask_s2),
+      .ghost_lost_s2        (ghost_lost_s2),
+      .ghost_data_s2        (ghost_data_s2),
+      .ghost_from_a_s2      (ghost_from_a_s2),
+      .ghost_from_b_s2      (ghost_from_b_s2),
+      .ghost_set_lost       (ghost_set_lost),
+      .ghost_written        (ghost_written)
+  );
+
+  always_comb begin
+    ghost_write_match = 1'b1;
+    for (int segment = 0; segment < HASHES; segment++) begin
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        if (!sweep_write && segment_write_enable[filter][segment]
+            != (ghost_written[segment] && ghost_filter_s2 == filter_t'(filter))) begin
+          ghost_write_match = 1'b0;
+        end
+      end
+      if (ghost_written[segment] && !sweep_write
+          && (segment_write_address[segment] != ghost_word_s2[segment]
+              || segment_write_data[segment] != ghost_data_s2[segment])) begin
+        ghost_write_match = 1'b0;
+      end
+    end
+  end
+
+  write_from_passing_word :
+  assert property (@(posedge clk) disable iff (!rst_n) ghost_write_match);
+
+  // The fields that only the parity checker reads
+  wire ghost_unused;
+  assign ghost_unused = ^{ghost_valid_s1, ghost_repair_s1, ghost_filter_s1, ghost_word_s1,
+                          ghost_mask_s1, ghost_valid_s2, ghost_repair_s2, ghost_mask_s2,
+                          ghost_lost_s2, ghost_from_a_s2, ghost_from_b_s2, ghost_set_lost};
 
   // ==========================================================================
   // Families and holds-bits flags
@@ -260,7 +366,13 @@ bind dmsn_bloom_write dmsn_bloom_write_checker u_bloom_write_checker (
     .clear_every              (clear_every),
     .clear_filter             (clear_filter),
     .clear_done               (clear_done),
+    .scrub_word               (scrub_word),
+    .repair_valid             (repair_valid),
+    .repair_ready             (repair_ready),
+    .repair_filter            (repair_filter),
+    .repair_segments          (repair_segments),
     .segment_write_enable     (segment_write_enable),
+    .segment_write_address    (segment_write_address),
     .segment_write_data       (segment_write_data),
     .shadow_a_read_data       (shadow_a_read_data),
     .shadow_b_read_data       (shadow_b_read_data),

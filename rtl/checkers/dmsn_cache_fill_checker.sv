@@ -55,9 +55,6 @@ module dmsn_cache_fill_checker
     input logic [$clog2(WAITS+1)-1:0] wait_free,
     input logic [$clog2(WAITS)-1:0] lane_wait_0,
     input logic [$clog2(WAITS)-1:0] lane_wait_1,
-    input logic [$clog2(WAITS)-1:0] wait_next[WAITS],
-    input logic [$clog2(WAITS)-1:0] fill_head[CHANNELS*FILLS],
-    input logic [$clog2(WAITS)-1:0] fill_tail[CHANNELS*FILLS],
     input logic [1:0] completion_push,
     input logic [$clog2(CHANNELS*FILLS+1)-1:0] completion_count,
     input logic completion_valid,
@@ -65,6 +62,8 @@ module dmsn_cache_fill_checker
     input logic [$clog2(WAITS)-1:0] replay_entry,
     input logic replay_start,
     input logic [$clog2(CHANNELS*FILLS)-1:0] replay_fill,
+    input logic replay_last,
+    input logic [1:0][$clog2(CHANNELS*FILLS)-1:0] lane_slot,
     input record_t replay_record,
     input logic [$clog2(CHANNELS*FILLS)-1:0] s1_fill_q,
     input logic install,
@@ -245,38 +244,30 @@ module dmsn_cache_fill_checker
   // Waiting pool indices
   // ==========================================================================
 
-  // The pool is not a power of two in every build (160 entries in the large
-  // one), so an index of its width can name an entry past the end. Heads and
-  // tails are checked for valid fills only, and links for entries that are
-  // not a tail, because the flops behind them are never reset.
-  logic [     WAITS-1:0] wait_tail;
-  logic [     WAITS-1:0] link_in_pool;
-  logic [FILL_SLOTS-1:0] ends_in_pool;
-
-  always_comb begin
-    wait_tail = '0;
-    for (int slot = 0; slot < FILL_SLOTS; slot++) begin
-      ends_in_pool[slot] = int'(fill_head[slot]) < WAITS && int'(fill_tail[slot]) < WAITS;
-      if (fills_valid[slot] && int'(fill_tail[slot]) < WAITS) begin
-        wait_tail[fill_tail[slot]] = 1'b1;
-      end
-    end
-    for (int entry = 0; entry < WAITS; entry++) begin
-      link_in_pool[entry] = int'(wait_next[entry]) < WAITS;
-    end
-  end
-
   wait_entry_in_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
     (lane_join[0] |-> int'(lane_wait_0) < WAITS) and (lane_join[1] |-> int'(lane_wait_1) < WAITS)
     and (replay_take |-> int'(replay_entry) < WAITS));
 
-  wait_ends_in_pool :
-  assert property (@(posedge clk) disable iff (!rst_n) (fills_valid & ~ends_in_pool) == '0);
+  // The waits checker tests the list ends of the valid fills against its own
+  // copy of the entries in use, which must follow the fill tables
+  logic [FILL_SLOTS-1:0] live_fills;
 
-  wait_links_in_pool :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (wait_valid & ~wait_tail & ~link_in_pool) == '0);
+  dmsn_cache_live_fills #(
+      .FILL_SLOTS(FILL_SLOTS)
+  ) u_live_fills (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lane_alloc (lane_alloc),
+      .lane_fill  (lane_slot),
+      .replay_take(replay_take),
+      .replay_last(replay_last),
+      .replay_fill(replay_fill),
+      .live       (live_fills)
+  );
+
+  live_fills_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) live_fills == fills_valid);
 
   // ==========================================================================
   // Completions
@@ -428,9 +419,6 @@ bind dmsn_cache_misses dmsn_cache_fill_checker #(
     .wait_free       (wait_free),
     .lane_wait_0     (lane_wait[0]),
     .lane_wait_1     (lane_wait[1]),
-    .wait_next       (u_waits.wait_next_q),
-    .fill_head       (u_waits.fill_head_q),
-    .fill_tail       (u_waits.fill_tail_q),
     .completion_push (completion_push),
     .completion_count(completion_count),
     .completion_valid(completion_valid),
@@ -438,6 +426,8 @@ bind dmsn_cache_misses dmsn_cache_fill_checker #(
     .replay_entry    (replay_entry),
     .replay_start    (replay_start),
     .replay_fill     (replay_fill),
+    .replay_last     (replay_last),
+    .lane_slot       (lane_slot),
     .replay_record   (replay_lookup.record),
     .s1_fill_q       (s1_fill_q),
     .install         (install),

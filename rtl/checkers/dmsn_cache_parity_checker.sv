@@ -31,7 +31,9 @@ module dmsn_cache_parity_checker
     input logic [RECORD_BITS-$clog2(CACHE_SETS)-1:0] tag_q[CACHE_SETS][CACHE_WAYS],
     input logic [CACHE_WAYS-1:0] tag_valid_q[CACHE_SETS],
     input logic [CACHE_WAYS-1:0] tag_parity_q[CACHE_SETS],
-    input logic [CACHE_WAYS-1:0] retired_q[CACHE_SETS],
+    input logic [CACHE_WAYS-1:0] retired_0,
+    input logic [CACHE_WAYS-1:0] retired_1,
+    input logic scrub_line_retired,
     input logic [1:0] lane_probe,
     input logic [1:0] lane_lookup,
     input logic [$clog2(CACHE_SETS)-1:0] probe_set_0,
@@ -162,9 +164,11 @@ module dmsn_cache_parity_checker
   tag_written_even :
   assert property (@(posedge clk) disable iff (!rst_n) !written_odd);
 
+  // The retired ways of both probed sets and of the scrub line come from
+  // the way health, whose checker ties them to its flops
   retired_never_hits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((retired_q[probe_set_0] & way_hit_0) == '0) && ((retired_q[probe_set_1] & way_hit_1) == '0));
+    ((retired_0 & way_hit_0) == '0) && ((retired_1 & way_hit_1) == '0));
 
   tag_bad_misses :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -211,7 +215,7 @@ module dmsn_cache_parity_checker
 
   scrub_reads_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_read |-> tag_valid_q[scrub_set][scrub_way] && !retired_q[scrub_set][scrub_way]);
+    scrub_read |-> tag_valid_q[scrub_set][scrub_way] && !scrub_line_retired);
 
   scrub_check_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) (scrub_tag_bad || scrub_data_bad) |-> $past(
@@ -299,8 +303,7 @@ module dmsn_cache_parity_checker
   // ==========================================================================
 
   install_not_retired :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    install |-> !retired_q[probe_set_0][install_way]);
+  assert property (@(posedge clk) disable iff (!rst_n) install |-> !retired_0[install_way]);
 
   retire_on_failure :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -434,7 +437,9 @@ bind dmsn_cache dmsn_cache_parity_checker #(
     .tag_q                  (tag_q),
     .tag_valid_q            (tag_valid_q),
     .tag_parity_q           (tag_parity_q),
-    .retired_q              (u_health.retired_q),
+    .retired_0              (set_retired[0]),
+    .retired_1              (set_retired[1]),
+    .scrub_line_retired     (scrub_line_retired),
     .lane_probe             (lane_probe),
     .lane_lookup            (lane_lookup),
     .probe_set_0            (probe_set[0]),

@@ -7,44 +7,34 @@ module dmsn_collector_checker
 #(
     parameter int HIT_BITS = BEAT_BYTES * CLASSES
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                bloom_collector_valid,
-    input logic          [BEAT_COUNT_BITS-1:0] bloom_collector_count,
-    input logic                                bloom_collector_last,
-    input police_mode_e                        bloom_collector_mode,
-    input probe_mask_t                         bloom_collector_hit,
-    input logic          [                1:0] collector_ingress_credit,
-    input logic                                release_collector_free,
-    input logic                                collector_tracker_valid,
-    input candidate_t                          collector_tracker_candidate,
-    input logic                                tracker_collector_ready,
-    input logic                                beat_keep,
-    input logic                                beat_done,
-    input logic                                emit,
-    input logic                                hit_found,
-    input logic                                head_last,
-    input logic          [     REORDER_BITS:0] slot_credit,
-    input logic                                head_valid,
-    input logic                                head_load,
-    input logic          [       HIT_BITS-1:0] remaining,
-    input logic          [       HIT_BITS-1:0] hit_pick,
-    input logic                                emit_candidate,
-    input logic                                head_charged,
-    input logic                                head_spend,
-    input logic                                head_drop,
-    input police_level_t                       level,
-    input police_level_t                       next_cap,
-    input police_mode_e                        next_mode,
-    input logic                                next_start,
-    input logic                                next_fresh,
-    input logic                                next_follow,
-    input police_level_t                       write_pending,
-    input logic                                skip,
-    input logic                                skip_charged,
-    input logic                                drop_any,
-    input logic                                collector_release_policed_valid,
-    input logic                                collector_release_policed_flag
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              bloom_collector_valid,
+    input logic        [BEAT_COUNT_BITS-1:0] bloom_collector_count,
+    input logic                              bloom_collector_last,
+    input probe_mask_t                       bloom_collector_hit,
+    input logic        [                1:0] collector_ingress_credit,
+    input logic                              release_collector_free,
+    input logic                              collector_tracker_valid,
+    input candidate_t                        collector_tracker_candidate,
+    input logic                              tracker_collector_ready,
+    input logic                              beat_keep,
+    input logic                              beat_done,
+    input logic                              emit,
+    input logic                              hit_found,
+    input logic                              head_last,
+    input logic        [     REORDER_BITS:0] slot_credit,
+    input logic                              head_load,
+    input logic        [       HIT_BITS-1:0] remaining,
+    input logic        [       HIT_BITS-1:0] hit_pick,
+    input logic                              emit_candidate,
+    input logic                              head_spend,
+    input logic                              blocked,
+    input logic                              skip,
+    input logic                              skip_charged,
+    input logic                              drop_any,
+    input logic                              collector_release_policed_valid,
+    input logic                              collector_release_policed_flag
 );
 
   localparam int DEPTH = COLLECTOR_DEPTH;
@@ -188,43 +178,26 @@ module dmsn_collector_checker
   // Policing
   // ==========================================================================
 
-  // Candidates of the head beat against the whole part of its level as
-  // loaded. A dropped hit is one left in the beat when the beat finishes.
-  localparam int WHOLE_BITS = POLICE_BURST_BITS;
-  localparam int SPENT_BITS = $clog2(HIT_BITS + 1);
+  // The level, budget and burst of the head beat are checked by the police
+  // checker. A dropped hit is one left in the beat when the beat finishes.
+  logic                    head_first_q;
+  logic [    HIT_BITS-1:0] left_after;
+  logic                    dropped_now;
+  logic                    packet_dropped_q;
+  logic                    flag_expected_q;
+  logic [PENDING_BITS-1:0] pulses_ahead_q;
 
-  typedef logic [WHOLE_BITS-1:0] whole_t;
-  typedef logic [SPENT_BITS-1:0] spent_t;
-
-  logic                             head_first_q;
-  whole_t                           budget_q;
-  whole_t                           budget;
-  spent_t                           spent_q;
-  police_level_t                    cap_q;
-  logic          [    HIT_BITS-1:0] left_after;
-  logic                             dropped_now;
-  logic                             packet_dropped_q;
-  logic                             flag_expected_q;
-  logic          [PENDING_BITS-1:0] pulses_ahead_q;
-
-  assign budget = head_first_q ? level[POLICE_LEVEL_BITS-1-:WHOLE_BITS] : budget_q;
-  assign left_after = remaining & ~(emit_candidate ? hit_pick : '0);
+  assign left_after  = remaining & ~(emit_candidate ? hit_pick : '0);
   assign dropped_now = beat_done && head_spend && left_after != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_first_q     <= 1'b0;
-      spent_q          <= '0;
       packet_dropped_q <= 1'b0;
       flag_expected_q  <= 1'b0;
       pulses_ahead_q   <= '0;
     end else begin
       head_first_q <= head_load;
-      if (head_load) begin
-        spent_q <= '0;
-      end else if (emit_candidate && head_spend) begin
-        spent_q <= spent_q + 1'b1;
-      end
       // A skipped charged beat drops every hit, and may open the next packet
       // in the cycle that ends this one
       if (skip && skip_charged) begin
@@ -240,19 +213,6 @@ module dmsn_collector_checker
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (head_first_q) begin
-      budget_q <= budget;
-    end
-    if (head_load) begin
-      cap_q <= next_cap;
-    end
-  end
-
-  police_within_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid && head_spend && emit_candidate |-> WHOLE_BITS'(spent_q) < budget);
 
   police_flag_on_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,19 +232,14 @@ module dmsn_collector_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !(beat_done && head_last) |=> !collector_release_policed_valid);
 
+  // A head beat that spends nothing is blocked only in the dropped mode, as
+  // the police checker holds, so such a beat that is not blocked is open
   police_open_keeps_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-    beat_done && !head_spend && !head_drop |-> left_after == '0);
-
-  police_dropped_mode_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_drop |-> !emit_candidate);
+    beat_done && !head_spend && !blocked |-> left_after == '0);
 
   police_skip_alone :
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> !drop_any && head_load);
-
-  police_level_within_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid && head_charged |-> level <= cap_q);
 
   // ==========================================================================
   // Cover points
@@ -297,29 +252,11 @@ module dmsn_collector_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     head_first_q && head_spend && beat_done && !emit_candidate && remaining != '0);
 
-  police_refill_across_beats :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    beat_keep && bloom_collector_mode == POLICE_CHARGED && write_pending != '0);
-
-  police_group_forward :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    head_load && head_valid && next_mode == POLICE_CHARGED && next_start && next_follow
-    && !next_fresh);
-
   police_skip_beat :
   cover property (@(posedge clk) disable iff (!rst_n) skip && skip_charged);
 
   police_skip_at_packet_end :
   cover property (@(posedge clk) disable iff (!rst_n) skip && beat_done && head_last);
-
-  police_fresh_start :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    head_load && next_mode == POLICE_CHARGED && next_fresh);
-
-  police_failing_beat :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    head_charged && !head_spend && emit_candidate
-    && level[POLICE_LEVEL_BITS-1-:WHOLE_BITS] == '0);
 
   reorder_full :
   cover property (@(posedge clk) disable iff (!rst_n) slot_credit == '0);
@@ -339,7 +276,6 @@ bind dmsn_collector dmsn_collector_checker u_collector_checker (
     .bloom_collector_valid          (bloom_collector_valid),
     .bloom_collector_count          (bloom_collector_beat.meta.count),
     .bloom_collector_last           (bloom_collector_beat.meta.last),
-    .bloom_collector_mode           (bloom_collector_beat.meta.police.mode),
     .bloom_collector_hit            (bloom_collector_hit),
     .collector_ingress_credit       (collector_ingress_credit),
     .release_collector_free         (release_collector_free),
@@ -352,23 +288,14 @@ bind dmsn_collector dmsn_collector_checker u_collector_checker (
     .hit_found                      (hit_found),
     .head_last                      (head_entry.last),
     .slot_credit                    (slot_credit_q),
-    .head_valid                     (head_valid_q),
     .head_load                      (head_load),
     .remaining                      (remaining),
     .hit_pick                       (hit_pick),
     .emit_candidate                 (emit_candidate),
-    .head_charged                   (u_police.head_charged_q),
     .head_spend                     (head_spend),
-    .head_drop                      (u_police.head_drop_q),
-    .level                          (u_police.level_q),
-    .next_cap                       (u_police.cap),
-    .next_mode                      (u_police.next_entry.mode),
-    .next_start                     (u_police.next_entry.start),
-    .next_fresh                     (u_police.next_entry.fresh),
-    .next_follow                    (u_police.follow),
-    .write_pending                  (u_police.pending_q),
-    .skip                           (u_police.skip),
-    .skip_charged                   (u_police.skip_charged),
+    .blocked                        (blocked),
+    .skip                           (skip),
+    .skip_charged                   (skip_charged),
     .drop_any                       (drop_any),
     .collector_release_policed_valid(collector_release_policed_valid),
     .collector_release_policed_flag (collector_release_policed_flag)

@@ -5,48 +5,39 @@
 module dmsn_command_checker
   import dmsn_pkg::*;
   import dmsn_command_pkg::*;
-#(
-    parameter int COUNT_BITS = $clog2(PREFETCH_DEPTH + 1),
-    parameter int OUTSTANDING_BITS = $clog2(2 * PREFETCH_DEPTH + 1)
-) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      init_done,
-    input logic                                      engine_enable,
-    input logic                                      command_axi_valid,
-    input logic               [   AXI_ADDR_BITS-1:0] command_axi_addr,
-    input logic               [                 7:0] command_axi_len,
-    input logic                                      axi_command_ready,
-    input logic                                      command_bloom_write_valid,
-    input filter_write_t                             command_bloom_write,
-    input logic                                      bloom_command_write_ready,
-    input logic                                      bloom_command_set_done,
-    input logic                                      bloom_command_set_failed,
-    input logic                                      command_tracker_valid,
-    input bucket_request_t                           command_tracker_request,
-    input logic                                      tracker_command_ready,
-    input logic                                      command_cache_invalidate_valid,
-    input record_t                                   command_cache_invalidate_record,
-    input logic                                      cache_command_invalidate_ready,
-    input logic                                      engine_fetch_pop,
-    input descriptor_fields_t                        descriptor_fields,
-    input logic                                      descriptor_failed,
-    input engine_status_t                            command_regs_status,
-    input logic                                      buffer_push,
-    input logic               [      COUNT_BITS-1:0] buffer_count_q,
-    input logic               [      COUNT_BITS-1:0] reserved_q,
-    input logic               [OUTSTANDING_BITS-1:0] outstanding_q,
-    input logic                                      axi_command_valid,
-    input logic                                      key_flush,
-    input bank_flags_t                               key_claim,
-    input filter_flags_t                             bloom_family,
-    input filter_flags_t                             bloom_holds,
-    input filter_t                                   spare,
-    input logic                                      descriptor_done,
-    input logic               [  EXTENSION_ROWS-1:0] row_in_use
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   init_done,
+    input logic                                   engine_enable,
+    input logic                                   command_axi_valid,
+    input logic               [AXI_ADDR_BITS-1:0] command_axi_addr,
+    input logic               [              7:0] command_axi_len,
+    input logic                                   axi_command_ready,
+    input logic                                   command_bloom_write_valid,
+    input filter_write_t                          command_bloom_write,
+    input logic                                   bloom_command_write_ready,
+    input logic                                   bloom_command_set_done,
+    input logic                                   bloom_command_set_failed,
+    input logic                                   command_tracker_valid,
+    input bucket_request_t                        command_tracker_request,
+    input logic                                   tracker_command_ready,
+    input logic                                   command_cache_invalidate_valid,
+    input record_t                                command_cache_invalidate_record,
+    input logic                                   cache_command_invalidate_ready,
+    input logic                                   engine_fetch_pop,
+    input descriptor_fields_t                     descriptor_fields,
+    input logic                                   descriptor_failed,
+    input engine_status_t                         command_regs_status,
+    input logic                                   key_flush,
+    input bank_flags_t                            key_claim,
+    input filter_flags_t                          bloom_family,
+    input filter_flags_t                          bloom_holds,
+    input filter_t                                spare,
+    input logic                                   descriptor_done,
+    input logic                                   row_in_use
 );
 
-  localparam logic [COUNT_BITS-1:0] DEPTH_COUNT = COUNT_BITS'(PREFETCH_DEPTH);
   localparam logic [15:0] EXTENSION_COUNT = 16'(EXTENSION_ROWS);
   localparam logic [7:0] CLASS_COUNT = 8'(CLASSES);
 
@@ -241,7 +232,7 @@ module dmsn_command_checker
     home_row = (descriptor_fields.row == ROW_NONE);
     row_named = home_row || (descriptor_fields.row < EXTENSION_COUNT);
     head_named = (descriptor_fields.head == ROW_NONE) || (descriptor_fields.head < EXTENSION_COUNT);
-    row_taken = !home_row && row_named && row_in_use[descriptor_fields.row[EXTENSION_BITS-1:0]];
+    row_taken = !home_row && row_named && row_in_use;
     flags_fault = (descriptor_fields.flags[7:5] != '0)
                || (new_row && (opcode != 8'(OP_ADD) || home_row))
                || (row_unlink && (opcode != 8'(OP_UNLINK) || home_row))
@@ -290,17 +281,6 @@ module dmsn_command_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     engine_fetch_pop |-> init_done && engine_enable);
 
-  // Prefetch buffer and ring read accounting
-  buffer_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_push |-> buffer_count_q < DEPTH_COUNT);
-
-  reservation_covers_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_count_q <= reserved_q);
-
-  beat_was_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_command_valid |-> outstanding_q != '0);
-
 endmodule
 
 bind dmsn_command dmsn_command_checker u_command_checker (
@@ -327,16 +307,11 @@ bind dmsn_command dmsn_command_checker u_command_checker (
     .descriptor_fields              (descriptor_q.fields),
     .descriptor_failed              (command_causes[CAUSE_DESCRIPTOR_FAILED]),
     .command_regs_status            (command_regs_status),
-    .buffer_push                    (u_fetch.buffer_push),
-    .buffer_count_q                 (u_fetch.buffer_count_q),
-    .reserved_q                     (u_fetch.reserved_q),
-    .outstanding_q                  (u_fetch.outstanding_q),
-    .axi_command_valid              (axi_command_valid),
     .key_flush                      (regs_command_key_flush),
     .key_claim                      (command_regs_key_claim),
     .bloom_family                   (bloom_command_family),
     .bloom_holds                    (bloom_command_holds),
     .spare                          (spare_q),
     .descriptor_done                (command_counts[COUNT_DESCRIPTORS_DONE] != '0),
-    .row_in_use                     (u_rows.in_use_q)
+    .row_in_use                     (row_used)
 );

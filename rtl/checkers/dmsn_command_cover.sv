@@ -6,27 +6,27 @@ module dmsn_command_cover
   import dmsn_pkg::*;
   import dmsn_command_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input descriptor_fields_t                      descriptor,
-    input logic                                    descriptor_done,
-    input logic                                    descriptor_failed,
-    input logic                                    restart,
-    input engine_status_t                          status,
-    input logic                                    take,
-    input logic                                    executing,
-    input logic                                    key_flush,
-    input logic                                    buffer_filled,
-    input logic                                    rebuilding,
-    input class_t                                  rebuild_class,
-    input filter_t                                 spare,
-    input filter_flags_t                           bloom_holds,
-    input logic                                    filter_write_valid,
-    input filter_write_t                           filter_write,
-    input logic                                    filter_write_ready,
-    input logic                                    set_done,
-    input logic                                    set_failed,
-    input logic               [EXTENSION_ROWS-1:0] row_in_use
+    input logic               clk,
+    input logic               rst_n,
+    input descriptor_fields_t descriptor,
+    input logic               descriptor_done,
+    input logic               descriptor_failed,
+    input logic               restart,
+    input engine_status_t     status,
+    input logic               take,
+    input logic               executing,
+    input logic               key_flush,
+    input logic               buffer_filled,
+    input logic               rebuilding,
+    input class_t             rebuild_class,
+    input filter_t            spare,
+    input filter_flags_t      bloom_holds,
+    input logic               filter_write_valid,
+    input filter_write_t      filter_write,
+    input logic               filter_write_ready,
+    input logic               set_done,
+    input logic               set_failed,
+    input logic               row_in_use
 );
 
   localparam logic [15:0] EXTENSION_COUNT = 16'(EXTENSION_ROWS);
@@ -187,23 +187,22 @@ module dmsn_command_cover
   done_add_during_clear :
   cover property (@(posedge clk) disable iff (!rst_n) done_add && clear_running);
 
-  // ROW failures on the in-use bits alone
+  // ROW failures on the in-use bits alone. The bit is the one of the
+  // descriptor's row, as the engine reads it.
   logic rows_named;
-  logic row_in_use_now;
 
   assign rows_named = (descriptor.row < EXTENSION_COUNT)
                    && ((descriptor.head == ROW_NONE) || (descriptor.head < EXTENSION_COUNT));
-  assign row_in_use_now = row_in_use[descriptor.row[EXTENSION_BITS-1:0]];
 
   failed_row_in_use :
   cover property (@(posedge clk) disable iff (!rst_n)
     descriptor_failed && (descriptor_opcode == 8'(OP_ADD)) && descriptor_flags[FLAG_NEW_ROW]
-    && rows_named && row_in_use_now ##1 4'(status.error) == 4'd10);
+    && rows_named && row_in_use ##1 4'(status.error) == 4'd10);
 
   failed_row_unlink_free :
   cover property (@(posedge clk) disable iff (!rst_n)
     descriptor_failed && (descriptor_opcode == 8'(OP_UNLINK)) && descriptor_flags[FLAG_ROW_UNLINK]
-    && rows_named && !row_in_use_now ##1 4'(status.error) == 4'd10);
+    && rows_named && !row_in_use ##1 4'(status.error) == 4'd10);
 
   // Engine control
   restart_after_failure :
@@ -223,7 +222,7 @@ bind dmsn_command dmsn_command_cover u_command_cover (
     .take              (engine_fetch_pop),
     .executing         (executing),
     .key_flush         (regs_command_key_flush),
-    .buffer_filled     (u_fetch.buffer_count_q != '0),
+    .buffer_filled     (fetch_engine_valid),
     .rebuilding        (rebuilding_q),
     .rebuild_class     (rebuild_class_q),
     .spare             (spare_q),
@@ -233,5 +232,5 @@ bind dmsn_command dmsn_command_cover u_command_cover (
     .filter_write_ready(bloom_command_write_ready),
     .set_done          (bloom_command_set_done),
     .set_failed        (bloom_command_set_failed),
-    .row_in_use        (u_rows.in_use_q)
+    .row_in_use        (row_used)
 );

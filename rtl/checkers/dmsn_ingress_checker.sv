@@ -78,12 +78,9 @@ module dmsn_ingress_checker
     input logic             ingress_reassembly_release_valid,
     input release_request_t ingress_reassembly_release,
 
-    // Flow context writes, reached by name since the flow context has no port
-    // for them
-    input logic                         context_sweeping,
-    input logic                         context_write_enable,
-    input logic [        FLOW_BITS-1:0] context_write_address,
-    input logic [SEQ_BITS+CARRY_BITS:0] context_write_data
+    // Stage 1 fields copied by the flow context checker
+    input logic [SEQ_BITS-1:0] seq_s1,
+    input logic                release_last
 );
 
   localparam int PIPELINE_LATENCY = 4;
@@ -99,8 +96,6 @@ module dmsn_ingress_checker
   localparam line_count_t ALL_LINES = line_count_t'(HISTORY_LINES);
   localparam line_count_t FIRST_BEAT_LINES = line_count_t'(2);
   localparam pos_t LARGEST_OFFSET = pos_t'(LARGEST_PACKET);
-  localparam seq_t HALF_SEQ = seq_t'(1) << (SEQ_BITS - 1);
-  localparam seq_t LARGEST_WINDOW = HALF_SEQ - seq_t'(LARGEST_PACKET) - seq_t'(1);
 
   logic accept_port;
   logic accept_release;
@@ -332,52 +327,53 @@ module dmsn_ingress_checker
     opens_payload_line |-> ingress_history_write_line == line_after_tail);
 
   // ==========================================================================
-  // Expected sequence moves forward with reassembly on
+  // Stage copies read by the flow context and top-level checkers
   // ==========================================================================
 
-  // A copy of the valid bits and expected sequences written to the context
-  logic [FLOWS-1:0] shadow_valid;
-  seq_t             shadow_expected [FLOWS];
-  logic             packet_enable_q;
-  seq_t             packet_window_q;
-  logic             write_valid;
-  seq_t             write_expected;
-  seq_t             old_expected;
-  seq_t             ahead_distance;
-  seq_t             behind_distance;
-  logic             in_window;
+  // The flow context checker follows stages 3 and 4 through a copy made from
+  // the stage 1 nets, so the copy must match the stages here
+  logic                copy_valid_s3;
+  logic                copy_first_s3;
+  logic                copy_valid_s4;
+  logic                copy_divert_s4;
+  logic [SEQ_BITS-1:0] copy_seq_s4;
 
-  assign write_valid = context_write_data[SEQ_BITS+CARRY_BITS];
-  assign write_expected = context_write_data[SEQ_BITS+CARRY_BITS-1:CARRY_BITS];
-  assign old_expected = shadow_expected[context_write_address];
-  assign ahead_distance = user_s4.seq - old_expected;
-  assign behind_distance = old_expected - user_s4.seq;
-  assign in_window = (ahead_distance <= packet_window_q) || (behind_distance <= packet_window_q);
+  dmsn_ingress_stage_copy u_stages (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .valid_s1 (valid_s1),
+      .first_s1 (first_s1),
+      .seq_s1   (seq_s1),
+      .divert_s3(divert_s3),
+      .valid_s3 (copy_valid_s3),
+      .first_s3 (copy_first_s3),
+      .valid_s4 (copy_valid_s4),
+      .divert_s4(copy_divert_s4),
+      .seq_s4   (copy_seq_s4)
+  );
 
-  always_ff @(posedge clk) begin
-    if (context_write_enable) begin
-      shadow_valid[context_write_address]    <= write_valid;
-      shadow_expected[context_write_address] <= write_expected;
-    end
-    if (valid_s3 && first_s3) begin
-      packet_enable_q <= regs_ingress_reassembly_enable;
-      packet_window_q <= regs_ingress_hold_window;
+  stage_copy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_valid_s3 == valid_s3 && copy_valid_s4 == valid_s4
+    && (!valid_s3 || copy_first_s3 == first_s3)
+    && (!valid_s4 || (copy_seq_s4 == user_s4.seq && copy_divert_s4 == divert_s4)));
+
+  // The top-level checker follows the packet in progress from the port and
+  // release handshakes
+  logic packet_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_open_q <= 1'b0;
+    end else if (accept_port) begin
+      packet_open_q <= !s_axis_tlast;
+    end else if (accept_release) begin
+      packet_open_q <= !release_last;
     end
   end
 
-  // The commit is written while the packet's last beat is at stage 4. Only
-  // a segment farther than HOLD_WINDOW from a valid context may move it
-  // backward; the window bound keeps window plus packet below 2^31.
-  expected_never_backward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    context_write_enable && !context_sweeping && packet_enable_q
-    && shadow_valid[context_write_address] && write_valid && in_window
-    && (packet_window_q <= LARGEST_WINDOW)
-    |-> (write_expected - old_expected) < HALF_SEQ);
-
-  diverted_context_unchanged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    context_write_enable && !context_sweeping |-> valid_s4 && !divert_s4);
+  in_packet_from_handshakes :
+  assert property (@(posedge clk) disable iff (!rst_n) in_packet_q == packet_open_q);
 
   // ==========================================================================
   // Release requests hold the port input
@@ -612,8 +608,6 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .ingress_reassembly_release_ready(ingress_reassembly_release_ready),
     .ingress_reassembly_release_valid(ingress_reassembly_release_valid),
     .ingress_reassembly_release(ingress_reassembly_release),
-    .context_sweeping(u_flow_context.sweeping),
-    .context_write_enable(u_flow_context.control_write_enable),
-    .context_write_address(u_flow_context.control_write_address),
-    .context_write_data(u_flow_context.control_write_data)
+    .seq_s1(packet_user_s1.seq),
+    .release_last(reassembly_ingress_release_beat.last)
 );

@@ -53,22 +53,12 @@ module dmsn_reassembly_checker
     input logic             [           HELD_LINE_BITS:0] lines_in_use_q,
     input logic             [          DESCRIPTOR_BITS:0] descriptors_in_use_q,
     input logic             [                HOLE_BITS:0] entries_in_use_q,
-    input logic             [           HELD_LINE_BITS:0] line_list_handed_q,
-    input logic             [           HELD_LINE_BITS:0] line_list_stored_q,
-    input logic                                           line_list_head,
-    input logic             [          DESCRIPTOR_BITS:0] descriptor_list_handed_q,
-    input logic             [          DESCRIPTOR_BITS:0] descriptor_list_stored_q,
-    input logic                                           descriptor_list_head,
 
     // Reader
     input logic  pick,
     input logic  reader_busy_q,
     input hole_t reader_entry_q,
-    input logic  reader_done,
-    input logic  queue_push,
-    input logic  queue_push_ready,
-    input logic  output_push,
-    input logic  output_push_ready
+    input logic  reader_done
 );
 
   typedef logic [HELD_LINE_BITS:0] line_count_t;
@@ -235,16 +225,29 @@ module dmsn_reassembly_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     descriptor_give |-> descriptor_allocated_q[descriptor_give_index]);
 
-  // What the free lists can still hand out equals what is not in use
+  // What the free lists have handed out and not taken back is in use. The
+  // free list checker holds what each list can still hand out against the
+  // same sums.
+  line_count_t       lines_handed_q;
+  descriptor_count_t descriptors_handed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lines_handed_q       <= '0;
+      descriptors_handed_q <= '0;
+    end else begin
+      lines_handed_q <= lines_handed_q + line_count_t'(line_take) - line_count_t'(line_give);
+      descriptors_handed_q <= descriptors_handed_q + descriptor_count_t'(hold_valid)
+                            - descriptor_count_t'(descriptor_give);
+    end
+  end
+
   line_list_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ALL_LINES - line_list_handed_q + line_list_stored_q + line_count_t'(line_list_head)
-    == ALL_LINES - lines_in_use_q);
+  assert property (@(posedge clk) disable iff (!rst_n) lines_handed_q == lines_in_use_q);
 
   descriptor_list_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ALL_DESCRIPTORS - descriptor_list_handed_q + descriptor_list_stored_q
-    + descriptor_count_t'(descriptor_list_head) == ALL_DESCRIPTORS - descriptors_in_use_q);
+    descriptors_handed_q == descriptors_in_use_q);
 
   segment_within_reservation :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -355,12 +358,6 @@ module dmsn_reassembly_checker
   next_segment_in_withhold :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_accept && release_beat.last && !reader_done |-> ##[1:2] release_valid);
-
-  segment_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready);
-
-  output_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) output_push |-> output_push_ready);
 
   // ==========================================================================
   // Segment order within an entry
@@ -486,59 +483,49 @@ module dmsn_reassembly_checker
 endmodule
 
 bind dmsn_reassembly dmsn_reassembly_checker u_reassembly_checker (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .reassembly_enable       (regs_config.reassembly_enable),
-    .hold_valid              (ingress_reassembly_hold_valid),
-    .hold                    (ingress_reassembly_hold),
-    .write_valid             (ingress_reassembly_write_valid),
-    .write_last              (ingress_reassembly_write.last),
-    .release_request_valid   (ingress_reassembly_release_valid),
-    .release_request         (ingress_reassembly_release),
-    .quiet                   (ingress_reassembly_quiet),
-    .room_new                (reassembly_ingress_room_new),
-    .room_append             (reassembly_ingress_room_append),
-    .release_pending         (reassembly_ingress_release_pending),
-    .release_valid           (reassembly_ingress_release_valid),
-    .release_beat            (reassembly_ingress_release_beat),
-    .release_ready           (ingress_reassembly_release_ready),
-    .status                  (reassembly_regs_status),
-    .entry_valid_q           (entry_valid_q),
-    .entry_releasing_q       (entry_releasing_q),
-    .entry_flush_q           (entry_flush_q),
-    .hold_create             (hold_create),
-    .free_entry              (free_entry),
-    .expired_q               (expired_q),
-    .expired_entry_q         (expired_entry_q),
-    .segment_open_q          (segment_open_q),
-    .write_pending           (write_pending),
-    .lines_total             (lines_total),
-    .line_take               (opens_line),
-    .line_take_index         (free_line),
-    .line_available          (line_available),
-    .line_give               (line_give),
-    .line_give_index         (line_give_index),
-    .descriptor_take_index   (descriptor_index),
-    .descriptor_available    (descriptor_available),
-    .descriptor_give         (descriptor_give),
-    .descriptor_give_index   (descriptor_give_index),
-    .lines_free_q            (lines_free_q),
-    .lines_reserved_q        (lines_reserved_q),
-    .lines_in_use_q          (lines_in_use_q),
-    .descriptors_in_use_q    (descriptors_in_use_q),
-    .entries_in_use_q        (entries_in_use_q),
-    .line_list_handed_q      (u_free_lines.fresh_q),
-    .line_list_stored_q      (u_free_lines.stored_q),
-    .line_list_head          (u_free_lines.head_present),
-    .descriptor_list_handed_q(u_free_descriptors.fresh_q),
-    .descriptor_list_stored_q(u_free_descriptors.stored_q),
-    .descriptor_list_head    (u_free_descriptors.head_present),
-    .pick                    (pick),
-    .reader_busy_q           (reader_busy_q),
-    .reader_entry_q          (reader_entry_q),
-    .reader_done             (reader_done),
-    .queue_push              (u_reader.fetch_wait_q),
-    .queue_push_ready        (u_reader.queue_push_ready),
-    .output_push             (u_reader.landing_q),
-    .output_push_ready       (u_reader.output_push_ready)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .reassembly_enable    (regs_config.reassembly_enable),
+    .hold_valid           (ingress_reassembly_hold_valid),
+    .hold                 (ingress_reassembly_hold),
+    .write_valid          (ingress_reassembly_write_valid),
+    .write_last           (ingress_reassembly_write.last),
+    .release_request_valid(ingress_reassembly_release_valid),
+    .release_request      (ingress_reassembly_release),
+    .quiet                (ingress_reassembly_quiet),
+    .room_new             (reassembly_ingress_room_new),
+    .room_append          (reassembly_ingress_room_append),
+    .release_pending      (reassembly_ingress_release_pending),
+    .release_valid        (reassembly_ingress_release_valid),
+    .release_beat         (reassembly_ingress_release_beat),
+    .release_ready        (ingress_reassembly_release_ready),
+    .status               (reassembly_regs_status),
+    .entry_valid_q        (entry_valid_q),
+    .entry_releasing_q    (entry_releasing_q),
+    .entry_flush_q        (entry_flush_q),
+    .hold_create          (hold_create),
+    .free_entry           (free_entry),
+    .expired_q            (expired_q),
+    .expired_entry_q      (expired_entry_q),
+    .segment_open_q       (segment_open_q),
+    .write_pending        (write_pending),
+    .lines_total          (lines_total),
+    .line_take            (opens_line),
+    .line_take_index      (free_line),
+    .line_available       (line_available),
+    .line_give            (line_give),
+    .line_give_index      (line_give_index),
+    .descriptor_take_index(descriptor_index),
+    .descriptor_available (descriptor_available),
+    .descriptor_give      (descriptor_give),
+    .descriptor_give_index(descriptor_give_index),
+    .lines_free_q         (lines_free_q),
+    .lines_reserved_q     (lines_reserved_q),
+    .lines_in_use_q       (lines_in_use_q),
+    .descriptors_in_use_q (descriptors_in_use_q),
+    .entries_in_use_q     (entries_in_use_q),
+    .pick                 (pick),
+    .reader_busy_q        (reader_busy_q),
+    .reader_entry_q       (reader_entry_q),
+    .reader_done          (reader_done)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// dmsn_release_checker.sv : release, reorder and egress assertions
+// dmsn_release_checker.sv : release output, slot, tag and policed flag assertions
 // ============================================================================
 
 module dmsn_release_checker
@@ -28,33 +28,10 @@ module dmsn_release_checker
     input tag_t                              collector_release_policed_tag,
     input logic                              collector_release_policed_flag,
 
-    // Reorder internals
-    input logic               head_pop,
-    input slot_index_t        head_slot,
-    input logic               prefetch_push,
-    input logic               prefetch_push_ready,
-    input logic         [1:0] report_closed_q,
-    input logic         [1:0] report_ready_q,
-    input match_count_t [1:0] report_count_q,
-    input logic               update_valid,
-    input logic               retire_report_q,
-    input logic               update_report_q,
-    input logic               report_reopen,
-
-    // Egress internals
-    input logic out_push_valid,
-    input logic out_push_ready,
-    input logic report_finish,
-    input logic sent_push_ready,
-    input logic tag_free,
-    input logic sent_valid,
+    // Report built by egress
     input logic report_setup,
-    input tag_t head_tag_q,
     input tag_t reorder_egress_report_tag,
-    input logic report_policed,
-    input logic header_policed,
-    input logic out_nonempty,
-    input logic sent_nonempty
+    input logic report_policed
 );
 
   localparam match_count_t CAP = MATCH_COUNT_BITS'(REPORT_CAP);
@@ -212,78 +189,13 @@ module dmsn_release_checker
     collector_release_policed_valid && !policed_tag_starting
         |-> !policed_written_q[collector_release_policed_tag]);
 
-  // Every report reads the flag its packet was given after its tag was taken
+  // Every report reads the flag its packet was given after its tag was taken.
+  // The setup is egress's done to the reorder buffer, which the egress
+  // checker holds.
   report_reads_policed_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
     report_setup |-> policed_written_q[reorder_egress_report_tag]
                      && report_policed == policed_expected_q[reorder_egress_report_tag]);
-
-  header_carries_policed :
-  assert property (@(posedge clk) disable iff (!rst_n) report_setup |=> header_policed == $past(
-      report_policed
-  ));
-
-  // ==========================================================================
-  // Reorder buffer
-  // ==========================================================================
-
-  slot_index_t expected_slot_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expected_slot_q <= '0;
-    end else if (head_pop) begin
-      expected_slot_q <= expected_slot_q + 1'b1;
-    end
-  end
-
-  head_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_slot == expected_slot_q);
-
-  prefetch_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) prefetch_push |-> prefetch_push_ready);
-
-  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
-    count_capped :
-    assert property (@(posedge clk) disable iff (!rst_n) report_count_q[slot] <= CAP);
-
-    ready_means_closed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      report_ready_q[slot] |-> report_closed_q[slot]);
-  end
-
-  update_into_open_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid |-> !report_ready_q[update_report_q]);
-
-  retire_into_open_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    report_closed_q[retire_report_q] && !report_reopen |-> !head_pop);
-
-  // ==========================================================================
-  // Egress
-  // ==========================================================================
-
-  out_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push_valid |-> out_push_ready);
-
-  sent_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) report_finish |-> sent_push_ready);
-
-  free_after_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_free |-> sent_valid);
-
-  report_for_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    report_setup |-> reorder_egress_report_tag == head_tag_q);
-
-  // Output queue
-  valid_from_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid == out_nonempty);
-
-  last_has_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && m_axis_tlast |-> sent_nonempty);
 
   // ==========================================================================
   // Cover points
@@ -361,28 +273,7 @@ bind dmsn_release dmsn_release_checker u_release_checker (
     .collector_release_policed_valid (collector_release_policed_valid),
     .collector_release_policed_tag   (collector_release_policed_tag),
     .collector_release_policed_flag  (collector_release_policed_flag),
-    .head_pop                        (u_reorder.head_pop),
-    .head_slot                       (u_reorder.head.slot),
-    .prefetch_push                   (u_reorder.prefetch_push),
-    .prefetch_push_ready             (u_reorder.prefetch_push_ready),
-    .report_closed_q                 (u_reorder.report_closed_q),
-    .report_ready_q                  (u_reorder.report_ready_q),
-    .report_count_q                  (u_reorder.report_count_q),
-    .update_valid                    (u_reorder.update_valid),
-    .retire_report_q                 (u_reorder.retire_report_q),
-    .update_report_q                 (u_reorder.update_report_q),
-    .report_reopen                   (u_reorder.report_reopen),
-    .out_push_valid                  (u_egress.pipe_valid_q[dmsn_pkg::HISTORY_BEAT_LATENCY]),
-    .out_push_ready                  (u_egress.out_push_ready),
-    .report_finish                   (u_egress.report_finish),
-    .sent_push_ready                 (u_egress.sent_push_ready),
-    .tag_free                        (u_egress.tag_free),
-    .sent_valid                      (u_egress.sent_valid),
-    .report_setup                    (u_egress.report_setup),
-    .head_tag_q                      (u_egress.head_tag_q),
-    .reorder_egress_report_tag       (u_egress.reorder_egress_report_tag),
-    .report_policed                  (release_egress_report_policed),
-    .header_policed                  (u_egress.header_q[13]),
-    .out_nonempty                    (u_egress.out_count != '0),
-    .sent_nonempty                   (u_egress.sent_count != '0)
+    .report_setup                    (egress_reorder_report_done),
+    .reorder_egress_report_tag       (reorder_egress_report_tag),
+    .report_policed                  (release_egress_report_policed)
 );

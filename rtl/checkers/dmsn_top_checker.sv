@@ -9,7 +9,6 @@ module dmsn_top_checker
     input logic                                rst_n,
     input logic                                reset_n,
     input logic                                init_done,
-    input logic                                in_packet,
     input logic                                ingress_window_valid,
     input logic                                ingress_window_first,
     input tag_t                                ingress_window_tag,
@@ -58,6 +57,7 @@ module dmsn_top_checker
   // ==========================================================================
 
   logic executing_q;
+  logic in_packet;
   logic front_busy;
   logic fill_turned_stale;
   logic [CHANNELS*FILLS-1:0] stale_before_q;
@@ -75,6 +75,18 @@ module dmsn_top_checker
 
   always_ff @(posedge clk) begin
     stale_before_q <= fill_stale_q;
+  end
+
+  // Packet in progress at the ingress input, from the port and release
+  // handshakes. The ingress checker holds it against the ingress flag.
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      in_packet <= 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      in_packet <= !s_axis_tlast;
+    end else if (release_valid && release_ready) begin
+      in_packet <= !release_last;
+    end
   end
 
   assign front_busy = in_packet || ingress_window_valid || window_hash_valid || hash_bloom_valid
@@ -328,7 +340,6 @@ bind dmsn_top dmsn_top_checker u_top_checker (
     .rst_n                     (rst_n),
     .reset_n                   (reset_n),
     .init_done                 (init_done),
-    .in_packet                 (u_ingress.in_packet_q),
     .ingress_window_valid      (ingress_window_valid),
     .ingress_window_first      (ingress_window_beat.meta.first),
     .ingress_window_tag        (ingress_window_beat.meta.tag),

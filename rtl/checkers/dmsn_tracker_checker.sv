@@ -1,13 +1,10 @@
 // ============================================================================
-// dmsn_tracker_checker.sv : tracker and tracker entry assertions
+// dmsn_tracker_checker.sv : tracker handshake, queue and reorder slot assertions
 // ============================================================================
 
 module dmsn_tracker_checker
   import dmsn_pkg::*;
-#(
-    parameter int DONE_BOUND   = 4 * TRACKER_ENTRIES + 64,
-    parameter int ACTIVE_BOUND = 20000
-) (
+(
     input logic                                                 clk,
     input logic                                                 rst_n,
     input logic                                                 tracker_init_done,
@@ -33,19 +30,8 @@ module dmsn_tracker_checker
     input logic                                                 table_read_enable,
     input logic                                                 table_write_enable,
     input logic            [          TRACKER_ENTRIES-1:0][1:0] state_q,
-    input logic                                                 row_allocate,
-    input entry_t                                               allocate_entry_q,
-    input logic                                                 row_update,
-    input entry_t                                               row_entry,
-    input logic                                                 pick,
-    input entry_t                                               pick_entry,
     input compare_result_t [                          1:0]      compare_tracker_result,
     input logic                                                 release_tracker_drain_valid,
-    input entry_t                                               release_tracker_drain_entry,
-    input logic                                                 release_tracker_free_valid,
-    input entry_t                                               release_tracker_free_entry,
-    input logic                                                 immediate_push,
-    input logic                                                 immediate_room,
     input logic                                                 row_valid_s1,
     input logic            [                    SLOTS-1:0]      agree_s1,
     input bucket_row_t                                          table_read_data,
@@ -195,68 +181,23 @@ TRACKER_ENTRIES+1
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && collector_tracker_candidate.mark |-> collector_tracker_candidate.last);
 
-
-  localparam logic [1:0] FREE = 2'd0;
-  localparam logic [1:0] ACTIVE = 2'd1;
-  localparam logic [1:0] DONE = 2'd2;
-  localparam logic [1:0] DRAIN = 2'd3;
-
   // ==========================================================================
-  // Entry allocation and free
+  // Compare results
   // ==========================================================================
 
-  allocate_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    row_allocate |-> state_q[allocate_entry_q] == FREE);
-
-  update_active_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    row_update && !row_allocate |-> state_q[row_entry] == ACTIVE);
-
-  pick_done_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) pick |-> state_q[pick_entry] == DONE);
-
-  free_draining_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_tracker_free_valid |-> state_q[release_tracker_free_entry] == DRAIN);
-
-  drain_draining_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_tracker_drain_valid |-> state_q[release_tracker_drain_entry] == DRAIN);
-
+  // The entry states that the results name are checked in the entries
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    result_active_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      compare_tracker_result[lane].valid
-      |-> state_q[compare_tracker_result[lane].entry] == ACTIVE);
-
     result_match_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
       compare_tracker_result[lane].valid
       |-> !(compare_tracker_result[lane].match && compare_tracker_result[lane].error));
   end
 
-  immediate_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) immediate_push |-> immediate_room);
-
-  // ==========================================================================
-  // Bounded liveness
-  // ==========================================================================
-
-  for (genvar e = 0; e < TRACKER_ENTRIES; e++) begin : g_entry
-    done_written :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (state_q[e] == DONE) |-> ##[0:DONE_BOUND] (state_q[e] != DONE));
-
-    active_finished :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        state_q[e] == ACTIVE
-    ) |-> ##[0:ACTIVE_BOUND] (state_q[e] != ACTIVE));
-  end
-
   // ==========================================================================
   // Cover points
   // ==========================================================================
+
+  localparam logic [1:0] FREE = 2'd0;
 
   logic [TRACKER_ENTRIES-1:0] entry_busy;
   logic [          SLOTS-1:0] slot_nocase;
@@ -322,19 +263,8 @@ bind dmsn_tracker dmsn_tracker_checker u_tracker_checker (
     .table_read_enable          (table_read_enable),
     .table_write_enable         (table_write_enable),
     .state_q                    (u_entries.state_q),
-    .row_allocate               (row_allocate),
-    .allocate_entry_q           (allocate_entry),
-    .row_update                 (row_update),
-    .row_entry                  (row_entry),
-    .pick                       (u_entries.pick),
-    .pick_entry                 (u_entries.pick_entry),
     .compare_tracker_result     (compare_tracker_result),
     .release_tracker_drain_valid(release_tracker_drain_valid),
-    .release_tracker_drain_entry(release_tracker_drain_entry),
-    .release_tracker_free_valid (release_tracker_free_valid),
-    .release_tracker_free_entry (release_tracker_free_entry),
-    .immediate_push             (u_entries.immediate_queue),
-    .immediate_room             (u_entries.immediate_room),
     .row_valid_s1               (row_valid_s1),
     .agree_s1                   (agree_s1),
     .table_read_data            (table_read_data),

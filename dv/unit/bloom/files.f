@@ -10,4 +10,6 @@
 ../../../rtl/checkers/dmsn_bloom_write_checker.sv
 ../../../rtl/checkers/dmsn_bloom_probe_checker.sv
 ../../../rtl/checkers/dmsn_bloom_scrub_checker.sv
+../../../rtl/checkers/dmsn_bloom_repair_checker.sv
+../../../rtl/checkers/dmsn_bloom_parity_ghost.sv
 ../../../rtl/checkers/dmsn_bloom_parity_checker.sv

@@ -18,7 +18,10 @@
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_dual_checker.sv
 ../../../rtl/checkers/dmsn_cache_checker.sv
+../../../rtl/checkers/dmsn_cache_live_fills.sv
 ../../../rtl/checkers/dmsn_cache_fill_checker.sv
+../../../rtl/checkers/dmsn_cache_waits_checker.sv
 ../../../rtl/checkers/dmsn_cache_parity_checker.sv
+../../../rtl/checkers/dmsn_cache_health_checker.sv
 ../../../rtl/checkers/dmsn_axi_read_checker.sv
 dmsn_cache_tb.sv

@@ -9,3 +9,4 @@
 ../../../rtl/front/dmsn_police_count.sv
 ../../../rtl/front/dmsn_collector.sv
 ../../../rtl/checkers/dmsn_collector_checker.sv
+../../../rtl/checkers/dmsn_police_checker.sv

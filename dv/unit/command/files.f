@@ -7,4 +7,6 @@
 ../../../rtl/common/dmsn_fifo.sv
 ../../../rtl/checkers/dmsn_command_checker.sv
 ../../../rtl/checkers/dmsn_command_cover.sv
+../../../rtl/checkers/dmsn_command_fetch_checker.sv
+../../../rtl/checkers/dmsn_command_rows_checker.sv
 dmsn_command_tb.sv

@@ -16,5 +16,6 @@
 ../../../rtl/checkers/dmsn_ingress_checker.sv
 ../../../rtl/checkers/dmsn_ingress_police_checker.sv
 ../../../rtl/checkers/dmsn_ingress_hold_checker.sv
+../../../rtl/checkers/dmsn_ingress_stage_copy.sv
 ../../../rtl/checkers/dmsn_ingress_context_checker.sv
 ../../../rtl/checkers/dmsn_ingress_rate_checker.sv

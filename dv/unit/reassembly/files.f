@@ -8,3 +8,5 @@
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_reassembly_checker.sv
+../../../rtl/checkers/dmsn_reassembly_free_list_checker.sv
+../../../rtl/checkers/dmsn_reassembly_reader_checker.sv

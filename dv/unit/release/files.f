@@ -8,3 +8,5 @@
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_release_checker.sv
+../../../rtl/checkers/dmsn_reorder_checker.sv
+../../../rtl/checkers/dmsn_egress_checker.sv

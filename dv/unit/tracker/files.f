@@ -8,3 +8,4 @@
 ../../../rtl/checkers/dmsn_handshake_checker.sv
 ../../../rtl/checkers/dmsn_fifo_checker.sv
 ../../../rtl/checkers/dmsn_tracker_checker.sv
+../../../rtl/checkers/dmsn_tracker_entries_checker.sv
