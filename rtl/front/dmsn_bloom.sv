@@ -557,20 +557,23 @@ module dmsn_bloom
   logic [COUNT_STEP_BITS-1:0] scrub_hard_count;
   parity_event_t parity_event;
 
+  // The stage 3 valid and scrub flags gate the parity flag only, so that the
+  // valid flag, which drives about 150 loads, stays off the priority pick of
+  // the failing segment. The location is read only with the flag.
   always_comb begin
     probe_filter  = '0;
     probe_segment = '0;
     for (int filter = FILTERS - 1; filter >= 0; filter--) begin
       for (int segment = HASHES - 1; segment >= 0; segment--) begin
-        probe_failed[filter][segment] = valid_s3 && !scrub_s3
-            && segment_fail_s3[filter][segment] && !written_s3[filter][segment];
+        probe_failed[filter][segment] = segment_fail_s3[filter][segment]
+            && !written_s3[filter][segment];
         if (probe_failed[filter][segment]) begin
           probe_filter  = filter_t'(filter);
           probe_segment = segment_t'(segment);
         end
       end
     end
-    probe_parity = (probe_failed != '0);
+    probe_parity = valid_s3 && !scrub_s3 && (probe_failed != '0);
   end
 
   always_comb begin
