@@ -80,16 +80,25 @@ Mutant table                                    The first mutant run was made be
                                                 was committed, and so were the runs of rows 90
                                                 to 94
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 9 ps in the
-                                                large build and 2 ps in the small build. The
-                                                worst path of the large build runs in the
-                                                record cache from the s1 lookup register of
-                                                the arbitration stage to a link of the waiting
-                                                pool, and that of the small build in the Bloom
-                                                array from the stage 3 valid register, which
-                                                drives about 150 loads, into the parity event
-                                                register. No layout of a full-size build was
-                                                run to confirm it (``make synth``)
+                                                the layout at the slow corner, by 11 ps in the
+                                                large build and 9 ps in the small build.
+                                                Synthesis trades all slack beyond the clock
+                                                for area, so these figures are what area
+                                                recovery leaves and vary by about 10 ps
+                                                between runs of unchanged logic (Damson-DPI
+                                                Results, section Slack Across the Module
+                                                Split). The worst path of the large build runs
+                                                in the collector from the read pointer of its
+                                                hit queue to the count of unread beats, and
+                                                that of the small build in the record cache
+                                                from a read row register of the data store to
+                                                the count of the repair queue. A synthesis of
+                                                the small build before the Bloom array change,
+                                                aimed at 2,400 ps and run outside the make
+                                                targets, met the clock by 136 ps for 0.2% more
+                                                standard-cell area. No layout of a full-size
+                                                build was run to confirm the slack
+                                                (``make synth``)
 Unbuffered paths                                Timed as synthesis writes it, before any
                                                 buffer is added, the netlist misses the clock
                                                 on nets of high fan-out, down to -1,145 ps

@@ -339,27 +339,107 @@ macros.
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 Build  Cells     Area (um2) Flops   fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32 Slack    Make target
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
-large  1,354,170 194,292    190,436 2,393             2,448              0               +9 ps    ``make synth``
-small  514,162   75,354     85,895  1,226             720                0               +2 ps    ``make synth``
-layout 341,415   53,123     89,706  62                0                  0               +20 ps   ``make synth-layout`` (run by
-                                                                                                  ``make pnr``)
+large  1,353,658 194,299    190,436 2,393             2,448              0               +11 ps   ``make synth``
+small  513,829   75,389     85,895  1,226             720                0               +9 ps    ``make synth``
+layout 341,647   53,146     89,706  62                0                  0               +21 ps   ``make synth-layout``
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 
 The target is a slack of at least 0 ps. The worst path of the large build
-runs in the record cache, from the s1 lookup register of the arbitration
-stage to a link of the waiting pool. The worst path of the small build runs
-in the Bloom array, from the stage 3 valid register, which drives about 150
-loads, into the parity event register. ``make synth`` took 8 min 46 s for
-both builds on four threads, beside other runs on the same 8 cores. Policing
-added 12,500 flops (+7.0%) and 7,650 um2 of standard cells (+4.1%) to the
-large build over release 1.5, and 7,780 flops (+10.0%) and 4,610 um2 (+6.5%)
-to the small build. The growth is the policing sideband that every beat
-carries from ingress to the collector, the flop copy of each queued beat's
-policing fields in the collector, the 16 group levels, the policing
-registers and a policed bit per packet tag. The split of the record cache,
-ingress and the register block added no register. Synthesis of the small
-build keeps 6 flops fewer than it kept from the unsplit sources (85,901),
-and the split proofs (section Split Equivalence) find the units unchanged.
+runs in the collector, from the read pointer of its hit queue to the count
+of unread beats. The worst path of the small build runs in the record cache,
+from a read row register of the data store to the count of the repair queue.
+``make synth`` took 7 min 31 s for both builds on four threads, beside other
+runs on the same 8 cores. Policing added 12,500 flops (+7.0%) and 7,650 um2
+of standard cells (+4.1%) to the large build over release 1.5, and 7,780
+flops (+10.0%) and 4,610 um2 (+6.5%) to the small build. The growth is the
+policing sideband that every beat carries from ingress to the collector, the
+flop copy of each queued beat's policing fields in the collector, the 16
+group levels, the policing registers and a policed bit per packet tag.
+
+Slack Across the Module Split
+-----------------------------
+
+The split of the record cache, ingress and the register block moved their
+statements unchanged and added no register. The split proofs find every unit
+unchanged but the large record cache, whose proof is undecided (Damson-DPI
+Formal Verification, section Split Equivalence), and synthesis flattens
+every build. The worst slack still fell from +87 to +9 ps in the large build
+and from +11 to +2 ps in the small build. The table gives the worst path of
+each build before the split, after it, and on the final sources, which add
+one change in the Bloom array to the split (section Bloom Array Parity
+Pick).
+
+============ ===== ====== ========= ======= =============================================== ==============
+Sources      Build Slack  Cells     Flops   Worst path                                      Make target
+============ ===== ====== ========= ======= =============================================== ==============
+Before split large +87 ps 1,358,897 190,436 Collector, read pointer to a policing level     ``make synth``
+Before split small +11 ps 514,523   85,901  Collector, read pointer to the hit queue's RAM  ``make synth``
+After split  large +9 ps  1,354,170 190,436 Record cache, s1 lookup to a waiting pool link  ``make synth``
+After split  small +2 ps  514,162   85,895  Bloom array, stage 3 valid to the parity event  ``make synth``
+Final        large +11 ps 1,353,658 190,436 Collector, read pointer to the unread count     ``make synth``
+Final        small +9 ps  513,829   85,895  Record cache, data read row to the repair count ``make synth``
+============ ===== ====== ========= ======= =============================================== ==============
+
+The fall is a variation of the synthesis heuristics, which any change of
+the source text sets off, and not an effect of the new boundaries. Synthesis
+reports the clock as loose, with about 900 ps to spare in a build for speed,
+and trades all slack beyond the clock for area, so the worst slack is what
+area recovery leaves over. The small build was synthesized three more times
+at each revision with the gate order drawn from another seed, by the
+synthesis script with its reports added and outside the make targets. The
+four runs gave +4 to +11 ps before the split and +2 to +12 ps after it. The
+worst paths after the split lie in logic that did not change. One seeded run
+before the split has its worst path in the record cache from the s1 lookup
+to a waiting pool link, the path of the large build after it. The Bloom
+array was not split, and its path has the same form at both revisions. The
+stage 3 valid register drives about 150 loads, followed by a chain of 25
+AND-OR cells before the split and 28 after it, at 329 and 350 ps of
+unbuffered slack. The sources formatted by Verible give the same netlists of
+both builds, byte for byte.
+
+The small build keeps 6 flops fewer after the split, in each of the four
+runs at each revision. They are bits 0 to 5 of the collector's
+``policed_tag_q``, which loads the head entry's tag at the end of a packet
+exactly as ``collector_ingress_lower_tag`` does. Neither register has a
+reset. After the split, synthesis joins all seven bits with their twins,
+and before it only bit 6, although the netlist before the split drives both
+registers from the same enable and data nets. The large build joins all
+seven bits at both revisions. No state is lost, because the twins hold the
+same value from their first load on, and the release reads the tag only
+with the policed valid flag, which is reset.
+
+Bloom Array Parity Pick
+-----------------------
+
+A probe parity failure logs the location of the lowest failing segment.
+The stage 3 valid and scrub flags gated every term of that pick, so the
+valid register with its 150 loads started a chain of about 30 cells. They
+now gate only the probe parity flag, which counts the failure and selects
+the event, and the pick starts at the segment flag registers. The location
+is used only while the flag is set, so every register holds the same value
+in every cycle. The Bloom array was proved equal to its form before the
+change by ``make eqsplit-bloom-BUILD``, with ``SPLIT_BASE`` set to the
+revision before the change. The table gives the results, with the
+checker's own time.
+
+====== ========== ==== ===== =============================
+Build  Result     Exit Time  Make target
+====== ========== ==== ===== =============================
+layout equivalent 0    26 s  ``make eqsplit-bloom-layout``
+small  equivalent 0    16 s  ``make eqsplit-bloom-small``
+large  equivalent 0    58 s  ``make eqsplit-bloom-large``
+====== ========== ==== ===== =============================
+
+With the term that skips segments written in the cycle of the read taken
+out in a copy of the sources, the layout job ended in a difference at the
+probe parity count (exit 1). The unit tests ``bloom``, ``bloom_parity`` and
+``bloom_macros`` pass on the change. It gave the Bloom array path 427 ps
+more unbuffered slack in the small build, and the worst slack rose from +2
+to +9 ps in the small build and from +9 to +11 ps in the large build. Both
+gains lie within the spread of the seeded runs. The change also moved the
+large build's record cache path from +9 to +24 ps, although it touched no
+logic there, so the gains cannot be told from the variation. The layout
+figures of section Layout were measured before the change.
 
 Layout
 ======
