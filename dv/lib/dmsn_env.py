@@ -264,6 +264,7 @@ class Env:
         self.current = None
         self.beat_index = 0
         self.in_valid = False
+        self.valid_driven = False
         self.out_ready = False
         self.slots = collections.deque()
         self.open_slot = None
@@ -310,6 +311,7 @@ class Env:
         dut = self.dut
         dut.rst_n.value = 0
         dut.s_axis_tvalid.value = 0
+        self.valid_driven = False
         dut.s_axis_tdata.value = 0
         dut.s_axis_tkeep.value = 0
         dut.s_axis_tlast.value = 0
@@ -362,6 +364,7 @@ class Env:
         self.current = None
         self.in_valid = False
         self.dut.s_axis_tvalid.value = 0
+        self.valid_driven = False
         self.slots.clear()
         self.open_slot = None
         self.open_segment = None
@@ -916,12 +919,14 @@ class Env:
             if self.out_ready and int(out_valid.value):
                 self.output_beat(*(int(field.value) for field in out_fields))
 
-            # Next input beat
+            # Next input beat. tvalid is written only when it changes, because
+            # on Verilator every write costs an evaluation of the whole model.
             if not self.in_valid:
                 if self.saturate or draw() >= self.input_pause:
                     self.present()
-                if not self.in_valid:
+                if not self.in_valid and self.valid_driven:
                     in_valid.value = 0
+                    self.valid_driven = False
 
             ready = draw() >= self.output_pause
             if ready != self.out_ready:
@@ -943,6 +948,7 @@ class Env:
         user.value = beat.user()
         valid.value = 1
         self.in_valid = True
+        self.valid_driven = True
 
     def input_accepted(self):
         if self.reassembly_used:
