@@ -132,6 +132,14 @@ Test                                       Parts
                                            others
 ``top_reassembly_figures_reordered_large`` line_rate_reordered_1pct, others
 ``top_attack_large``                       collision_attack, others
+``top_channels_large``                     lookup_at_install,
+                                           reset_with_fills_in_flight,
+                                           address_held_on_one_channel +
+                                           back_to_back_cold_lookups,
+                                           full_fill_table + ring_reads_meet_fills +
+                                           error_on_one_channel, others
+``top_channel_figures_large``              fill_rate_both_channels,
+                                           fill_rate_one_channel, others
 ========================================== ============================================
 
 Figures

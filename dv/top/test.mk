@@ -264,12 +264,16 @@ top_channels_large_DIR    := dv/top
 top_channels_large_MODULE := test_channels_large
 top_channels_large_FILES  := dv/top/large.f
 top_channels_large_SEED   := 43
+top_channels_large_PARTS  := lookup_at_install reset_with_fills_in_flight \
+                             address_held_on_one_channel+back_to_back_cold_lookups \
+                             full_fill_table+ring_reads_meet_fills+error_on_one_channel
 
 TESTS += top_channel_figures_large
 top_channel_figures_large_TOP    := dmsn_top_large
 top_channel_figures_large_DIR    := dv/top
 top_channel_figures_large_MODULE := test_channel_figures_large
 top_channel_figures_large_FILES  := dv/top/large.f
+top_channel_figures_large_PARTS  := fill_rate_both_channels fill_rate_one_channel
 
 TESTS += top_channel_figures
 top_channel_figures_TOP    := dmsn_top_small
