@@ -205,8 +205,27 @@ Where a property needs a signal of a submodule, it reads the submodule's
 port, and the submodule's checker ties that port to the signal behind it.
 Where it needs a signal of the parent, the checker of the submodule keeps a
 copy made from its own ports, and the parent's checker ties the copy to the
-signal. Two checkers still read signals one level down by name, as
-Damson-DPI Known Issues, section Weaknesses, lists.
+signal. A signal that no port carries is brought out on an output of the unit
+that owns it, and the parent connects that output to a net of the same name
+for its checker. Each such output is a signal that the unit already has, or
+a reduction of its registers, and no logic of the design reads it.
+
+The table lists the outputs that only the bound checkers read.
+
+================================ ======================== ======================== =================================
+Output                           Unit                     Read by                  Meaning
+================================ ======================== ======================== =================================
+``command_top_descriptor_taken`` ``dmsn_command``         ``dmsn_top_checker``     A descriptor is taken from the
+                                                                                   prefetch buffer
+``command_top_opcode``           ``dmsn_command``         ``dmsn_top_checker``     Opcode of the descriptor in
+                                                                                   execution (8 bits)
+``command_top_rebuilding``       ``dmsn_command``         ``dmsn_top_checker``     A rebuild is in progress
+``cache_top_fills_valid``        ``dmsn_cache``           ``dmsn_top_checker``     Fill entries in use, one bit a
+                                                                                   fill of each channel
+``cache_top_fills_stale``        ``dmsn_cache``           ``dmsn_top_checker``     Fills made stale by an invalidate
+``entries_tracker_all_busy``     ``dmsn_tracker_entries`` ``dmsn_tracker_checker`` Every tracker entry is out of the
+                                                                                   free state
+================================ ======================== ======================== =================================
 
 Unit Interfaces
 ===============

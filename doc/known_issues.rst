@@ -376,18 +376,6 @@ Split proof of the large record cache           The equivalence check of the spl
                                                 proved at every size (``make
                                                 eqsplit-cache-large``, Damson-DPI Formal
                                                 Verification, section Split Equivalence)
-Hierarchical references in checkers             Two checkers still read signals one level
-                                                down by name, because no port of the module
-                                                they are bound to carries them and no copy
-                                                can be made from its ports. Seven cover
-                                                points of ``dmsn_top_checker`` read the
-                                                descriptor take, opcode and rebuild flag of
-                                                ``dmsn_command`` or the fill valid and stale
-                                                bits of ``dmsn_cache``, and ``tracker_full``
-                                                of ``dmsn_tracker_checker`` reads the entry
-                                                states of ``dmsn_tracker_entries``, whose
-                                                frees are not all seen at its ports. Each
-                                                needs a port on the unit
 Parity model liveness                           The Murphi model of the cache pipeline checks
                                                 safety with single-bit failures (one failing
                                                 word at a time, lane 0, two records) but not

@@ -301,6 +301,13 @@ module dmsn_top
   logic axi_command_last;
   logic axi_command_error;
 
+  // Observed by the bound checkers
+  logic command_top_descriptor_taken;
+  logic [7:0] command_top_opcode;
+  logic command_top_rebuilding;
+  logic [CHANNELS*FILLS-1:0] cache_top_fills_valid;
+  logic [CHANNELS*FILLS-1:0] cache_top_fills_stale;
+
   // ==========================================================================
   // Filter stage
   // ==========================================================================
@@ -555,7 +562,9 @@ module dmsn_top
       .cache_causes                   (cache_causes),
       .cache_regs_parity_event        (cache_regs_parity_event),
       .cache_regs_retired             (cache_regs_retired),
-      .cache_ingress_fill_pending     (cache_ingress_fill_pending)
+      .cache_ingress_fill_pending     (cache_ingress_fill_pending),
+      .cache_top_fills_valid          (cache_top_fills_valid),
+      .cache_top_fills_stale          (cache_top_fills_stale)
   );
 
   dmsn_compare u_compare (
@@ -652,7 +661,10 @@ module dmsn_top
       .command_ingress_map            (command_ingress_map),
       .ingress_command_map_active     (ingress_command_map_active),
       .command_counts                 (command_counts),
-      .command_causes                 (command_causes)
+      .command_causes                 (command_causes),
+      .command_top_descriptor_taken   (command_top_descriptor_taken),
+      .command_top_opcode             (command_top_opcode),
+      .command_top_rebuilding         (command_top_rebuilding)
   );
 
   // Channel 0 carries the ring reads beside its fills

@@ -41,7 +41,11 @@ module dmsn_cache
     output cache_retired_t cache_regs_retired,
 
     // Rate match
-    output logic cache_ingress_fill_pending
+    output logic cache_ingress_fill_pending,
+
+    // Observed by the bound checkers
+    output logic [FILL_SLOTS-1:0] cache_top_fills_valid,
+    output logic [FILL_SLOTS-1:0] cache_top_fills_stale
 );
 
   if (FILL_SLOTS != (1 << FILL_SLOT_BITS) || FILL_SLOT_BITS != CHANNEL_BITS * (CHANNELS - 1) + FILL_BITS)
@@ -660,6 +664,10 @@ module dmsn_cache
       cache_ingress_fill_pending <= (fills_valid != '0);
     end
   end
+
+  // Checker observation
+  assign cache_top_fills_valid = fills_valid;
+  assign cache_top_fills_stale = fills_stale;
 
 endmodule
 

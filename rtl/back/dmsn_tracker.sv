@@ -427,6 +427,7 @@ module dmsn_tracker
 
   logic bucket_hit;
   logic scan_error;
+  logic entries_tracker_all_busy;
 
   dmsn_tracker_entries u_entries (
       .clk                        (clk),
@@ -458,7 +459,8 @@ module dmsn_tracker
       .release_tracker_free_valid (release_tracker_free_valid),
       .release_tracker_free_entry (release_tracker_free_entry),
       .bucket_hit                 (bucket_hit),
-      .scan_error                 (scan_error)
+      .scan_error                 (scan_error),
+      .entries_tracker_all_busy   (entries_tracker_all_busy)
   );
 
   // ==========================================================================

@@ -34,7 +34,10 @@ module dmsn_tracker_entries
     input  logic                                  release_tracker_free_valid,
     input  entry_t                                release_tracker_free_entry,
     output logic                                  bucket_hit,
-    output logic                                  scan_error
+    output logic                                  scan_error,
+
+    // Observed by the bound checkers
+    output logic entries_tracker_all_busy
 );
 
   // ==========================================================================
@@ -520,5 +523,8 @@ module dmsn_tracker_entries
   assign bucket_hit = (row_allocate && (row_records != '0))
                     || (row_update && !row_allocate && (row_records != '0) && !agreed_q[row_entry]);
   assign scan_error = release_valid_q && !release_write_q.mark && release_write_q.scan_error;
+
+  // Checker observation
+  assign entries_tracker_all_busy = (free_now == '0);
 
 endmodule

@@ -5,37 +5,37 @@
 module dmsn_tracker_checker
   import dmsn_pkg::*;
 (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 tracker_init_done,
-    input logic                                                 collector_tracker_valid,
-    input candidate_t                                           collector_tracker_candidate,
-    input logic                                                 tracker_collector_ready,
-    input logic                                                 command_tracker_valid,
-    input bucket_request_t                                      command_tracker_request,
-    input logic                                                 tracker_command_ready,
-    input logic                                                 tracker_command_read_valid,
-    input logic            [                          1:0]      tracker_cache_valid,
-    input lookup_t         [                          1:0]      tracker_cache_lookup,
-    input logic                                                 cache_tracker_ready,
-    input logic                                                 tracker_release_valid,
-    input slot_index_t                                          tracker_release_slot,
-    input logic                                                 tracker_release_mark,
-    input logic                                                 tracker_release_last,
-    input logic                                                 walk_push,
-    input logic                                                 walk_room,
-    input logic            [$clog2(TRACKER_ENTRIES+1)-1:0]      walk_count,
-    input logic                                                 issue_push,
-    input logic                                                 issue_room,
-    input logic                                                 table_read_enable,
-    input logic                                                 table_write_enable,
-    input logic            [          TRACKER_ENTRIES-1:0][1:0] state_q,
-    input compare_result_t [                          1:0]      compare_tracker_result,
-    input logic                                                 release_tracker_drain_valid,
-    input logic                                                 row_valid_s1,
-    input logic            [                    SLOTS-1:0]      agree_s1,
-    input bucket_row_t                                          table_read_data,
-    input logic                                                 chain_error
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            tracker_init_done,
+    input logic                                            collector_tracker_valid,
+    input candidate_t                                      collector_tracker_candidate,
+    input logic                                            tracker_collector_ready,
+    input logic                                            command_tracker_valid,
+    input bucket_request_t                                 command_tracker_request,
+    input logic                                            tracker_command_ready,
+    input logic                                            tracker_command_read_valid,
+    input logic            [                          1:0] tracker_cache_valid,
+    input lookup_t         [                          1:0] tracker_cache_lookup,
+    input logic                                            cache_tracker_ready,
+    input logic                                            tracker_release_valid,
+    input slot_index_t                                     tracker_release_slot,
+    input logic                                            tracker_release_mark,
+    input logic                                            tracker_release_last,
+    input logic                                            walk_push,
+    input logic                                            walk_room,
+    input logic            [$clog2(TRACKER_ENTRIES+1)-1:0] walk_count,
+    input logic                                            issue_push,
+    input logic                                            issue_room,
+    input logic                                            table_read_enable,
+    input logic                                            table_write_enable,
+    input logic                                            entries_all_busy,
+    input compare_result_t [                          1:0] compare_tracker_result,
+    input logic                                            release_tracker_drain_valid,
+    input logic                                            row_valid_s1,
+    input logic            [                    SLOTS-1:0] agree_s1,
+    input bucket_row_t                                     table_read_data,
+    input logic                                            chain_error
 );
 
   localparam logic [$clog2(
@@ -197,22 +197,16 @@ TRACKER_ENTRIES+1
   // Cover points
   // ==========================================================================
 
-  localparam logic [1:0] FREE = 2'd0;
-
-  logic [TRACKER_ENTRIES-1:0] entry_busy;
-  logic [          SLOTS-1:0] slot_nocase;
+  logic [SLOTS-1:0] slot_nocase;
 
   always_comb begin
-    for (int e = 0; e < TRACKER_ENTRIES; e++) begin
-      entry_busy[e] = (state_q[e] != FREE);
-    end
     for (int s = 0; s < SLOTS; s++) begin
       slot_nocase[s] = table_read_data.slot[s].nocase;
     end
   end
 
   tracker_full :
-  cover property (@(posedge clk) disable iff (!rst_n) collector_tracker_valid && (&entry_busy));
+  cover property (@(posedge clk) disable iff (!rst_n) collector_tracker_valid && entries_all_busy);
 
   extension_walk :
   cover property (@(posedge clk) disable iff (!rst_n) walk_push);
@@ -262,7 +256,7 @@ bind dmsn_tracker dmsn_tracker_checker u_tracker_checker (
     .issue_room                 (issue_room),
     .table_read_enable          (table_read_enable),
     .table_write_enable         (table_write_enable),
-    .state_q                    (u_entries.state_q),
+    .entries_all_busy           (entries_tracker_all_busy),
     .compare_tracker_result     (compare_tracker_result),
     .release_tracker_drain_valid(release_tracker_drain_valid),
     .row_valid_s1               (row_valid_s1),

@@ -43,7 +43,12 @@ module dmsn_command
     output filter_map_t                         command_ingress_map,
     input  filter_map_t                         ingress_command_map_active,
     output counter_steps_t                      command_counts,
-    output causes_t                             command_causes
+    output causes_t                             command_causes,
+
+    // Observed by the bound checkers
+    output logic       command_top_descriptor_taken,
+    output logic [7:0] command_top_opcode,
+    output logic       command_top_rebuilding
 );
 
   localparam int DRAIN_BITS = $clog2(FRONT_DRAIN_CYCLES + 1);
@@ -721,5 +726,10 @@ module dmsn_command
     command_causes = '0;
     command_causes[CAUSE_DESCRIPTOR_FAILED] = (execute_state_q == EXECUTE_FAIL);
   end
+
+  // Checker observation
+  assign command_top_descriptor_taken = engine_fetch_pop;
+  assign command_top_opcode           = descriptor_q.fields.opcode;
+  assign command_top_rebuilding       = rebuilding_q;
 
 endmodule
