@@ -150,6 +150,11 @@ not lose it. A row with an occurrence takes that copy of its text. A row
 without one takes the copy nearest its recorded line number anywhere in the
 file, and two copies equally near make the row ambiguous.
 
+The text is compared with runs of blanks collapsed to one space. A statement
+that the formatter wrapped over several lines matches as its lines joined,
+and in the copy the whole statement is replaced by the row's new text on one
+line.
+
 When the text is gone from the row's own file, the runner searches the other
 files of the row's unit, as its file list names them. Text that stands there
 exactly once is taken, wherever it is, which follows a line that a split of
@@ -160,8 +165,8 @@ An ambiguous row is resolved by a pin in the follow table
 the copy of the text in that file, counted from the top. A pin overrides the
 search, also in the row's own file, and a pinned copy that is missing leaves
 the line gone. The rows themselves are never edited. ``prove.py`` finds a
-row's line in the same way and writes the mutated copy under the name of the
-file it was found in.
+row's line and replaces its statement in the same way, and writes the
+mutated copy under the name of the file it was found in.
 
 Every row is found before any is run, including the waived and proved rows. A row whose line is
 gone or ambiguous is printed as ``FAILED`` with its text on the error output
@@ -364,6 +369,24 @@ counted as proved, with its digest. ``make mutants`` within ``make ci`` in a
 clean clone of the final sources, with ``JOBS=4`` beside formal, then
 ended with ``97 passed, 0 failed``: 80 killed, 15 counted as proved with
 their digests matching and 2 waived.
+
+Every SystemVerilog file was then formatted with Verible's default style and
+the flags of ``lint/verible_format.flags``. The formatter changes the blanks
+within lines and wraps some statements over several lines, so the runner and
+``prove.py`` now match a row's text with blanks collapsed and across a
+wrapped statement (section `Running`_). With blanks collapsed, row 39's
+text (``command_bloom_write_valid = 1'b1;``) stands three times in
+``dmsn_command_filter.sv``, so the row is pinned to the second copy, the one
+it was drawn on. To check the new match, each of the 97 rows was applied with
+the earlier runner to the sources before the formatting and with the new
+runner to the formatted sources, and both mutated files were formatted. The
+two were identical for every row. The formatting changed files that every
+proof reads, so each proof reported itself out of date and was run again
+(section `Equivalence Proofs`_). All 15 passed. The whole table was then run
+with ``make mutants BUILD_DIR=build-mutants JOBS=3`` on a checkout of
+revision 37025a0 of the formatted sources with the new digests, beside other
+runs on the same 8 cores. It took 17 min 33 s and ended with ``97 passed, 0
+failed``: 80 killed, 15 counted as proved and 2 waived.
 
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
@@ -597,28 +620,29 @@ submodules from the same files. A scratch run of proof 94 on the killed row
 42, a line of the same top, failed, so the boxed proof sees a change of the
 top's logic. A first run of proof 94 with the whole register block had
 proved 3,224 of 16,055 partitions after 16 minutes and was stopped. The
-table gives the reruns. The size is the number of eqy partitions, or the
+table gives the latest runs, made on the formatted sources one proof at a
+time with ``--jobs 3``. The size is the number of eqy partitions, or the
 depth of the SymbiYosys job.
 
-==== ======================== ============================ ========== ====== ==========
+==== ======================== ============================ ========== ====== ===========
 Id   Module                   Proof                        Size       Result Time
-==== ======================== ============================ ========== ====== ==========
-6    ``dmsn_window``          ``formal/mutants/m6.eqy``    146        PASS   17 s
-15   ``dmsn_history``         ``formal/mutants/m15.eqy``   8,036      PASS   13 min 1 s
+==== ======================== ============================ ========== ====== ===========
+6    ``dmsn_window``          ``formal/mutants/m6.eqy``    146        PASS   6 s
+15   ``dmsn_history``         ``formal/mutants/m15.eqy``   8,036      PASS   10 min 36 s
 47   ``dmsn_reassembly``      ``formal/mutants/m47.sby``   depth 4    PASS   2 s
-48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   depth 4    PASS   1 s
+48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   depth 4    PASS   2 s
 55   ``dmsn_rate_match``      ``formal/mutants/m55.eqy``   50         PASS   15 s
-57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   depth 3    PASS   6 s
-58   ``dmsn_rate_match``      ``formal/mutants/m58.eqy``   50         PASS   15 s
+57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   depth 3    PASS   3 s
+58   ``dmsn_rate_match``      ``formal/mutants/m58.eqy``   50         PASS   14 s
 64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``   depth 3    PASS   1 s
-81   ``dmsn_cache_fills``     ``formal/mutants/m81.eqy``   2,435      PASS   2 min 58 s
-83   ``dmsn_cache_arbiter``   ``formal/mutants/m83.eqy``   48         PASS   7 s
-89   ``dmsn_regs_config``     ``formal/mutants/m89.eqy``   834        PASS   1 min 54 s
-94   ``dmsn_regs``, boxed     ``formal/mutants/m94.eqy``   249        PASS   18 s
-99   ``dmsn_police_count``    ``formal/mutants/m99.eqy``   372        PASS   30 s
-104  ``dmsn_release`` small   ``formal/mutants/m104.sby``  depth 3    PASS   4 s
-107  ``dmsn_hash``            ``formal/mutants/m107.eqy``  1,132      PASS   2 min 33 s
-==== ======================== ============================ ========== ====== ==========
+81   ``dmsn_cache_fills``     ``formal/mutants/m81.eqy``   2,435      PASS   3 min 11 s
+83   ``dmsn_cache_arbiter``   ``formal/mutants/m83.eqy``   48         PASS   6 s
+89   ``dmsn_regs_config``     ``formal/mutants/m89.eqy``   834        PASS   1 min 7 s
+94   ``dmsn_regs``, boxed     ``formal/mutants/m94.eqy``   249        PASS   30 s
+99   ``dmsn_police_count``    ``formal/mutants/m99.eqy``   372        PASS   28 s
+104  ``dmsn_release`` small   ``formal/mutants/m104.sby``  depth 3    PASS   5 s
+107  ``dmsn_hash``            ``formal/mutants/m107.eqy``  1,132      PASS   2 min 29 s
+==== ======================== ============================ ========== ====== ===========
 
 Mutant 81 raises the bound of the allocation loop of a fill table from ``<``
 to ``<=``, the same form as mutants 6 and 15. Mutants 83 and 89 turn the

@@ -34,9 +34,10 @@ HEADER = """\
 def mutated_copy(row, place):
     name, index = place
     source = ROOT / name
+    span = dict(mutants.statements(source, row["old"]))[index]
     lines = source.read_text().splitlines(keepends=True)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    lines[index:index + span] = [indent + row["new"] + "\n"]
     folder = mutants.BUILD / "mutants-eqy" / f"m{row['id']}"
     folder.mkdir(parents=True, exist_ok=True)
     (folder / source.name).write_text("".join(lines))
