@@ -1302,6 +1302,74 @@ forms, which hold the same statements with other sizes, are proved, and the
 large build's tests pass on the split sources (Damson-DPI Known Issues,
 section Weaknesses).
 
+The formatting of every SystemVerilog file with Verible's default style is
+proved with the same job. The reference is read from revision
+62f6fd9b2fab31cebcb9bb045a163c3192609570, the last before the formatting,
+and the candidate is the formatted sources of revision 37025a0, in which
+the register-file wrapper also holds a whole generate block in each
+preprocessor branch. The formatting renames nothing, so no prefix is taken
+off the names (``split_names.py`` accepts an empty list). Every run was made
+on a checkout of that revision, beside other runs on the same 8 cores, as
+
+::
+
+  make eqsplit-UNIT-BUILD SPLIT_BASE=62f6fd9b2fab31cebcb9bb045a163c3192609570 \
+    SPLIT_PREFIXES_UNIT= SYNTH_THREADS=3
+
+with the unit's name in place of ``UNIT``. The large record cache ended
+undecided, as it does against its unsplit form. The whole layout build (unit
+``top_layout``, module ``dmsn_top_layout``) also ended undecided, with no
+relation found between its registers, so every unit of the top was then
+proved on its own at the layout and small sizes. The glue logic of
+``dmsn_top.sv`` and the three build tops, the channel 1 read port
+(``dmsn_axi_read`` with ``CHANNEL=1``, a parameter the job does not pass)
+and the large form of every unit but ingress and the register block are
+therefore not proved against the formatting. The table gives the runs. The
+time is the checker's own.
+
+================================== ======== ========= ============ ==== ==========
+Make target                        Cells    Registers Result       Exit Time
+================================== ======== ========= ============ ==== ==========
+``make eqsplit-cache-layout``      45,384   12,397    equivalent   0    13 s
+``make eqsplit-cache-small``       52,063   9,814     equivalent   0    111 s
+``make eqsplit-cache-large``       195,472  36,341    undecided    2    913 s
+``make eqsplit-ingress-layout``    17,048   4,059     equivalent   0    7 s
+``make eqsplit-ingress-small``     22,249   3,942     equivalent   0    9 s
+``make eqsplit-ingress-large``     44,567   4,661     equivalent   0    25 s
+``make eqsplit-regs-layout``       37,406   12,136    equivalent   0    14 s
+``make eqsplit-regs-small``        37,706   12,081    equivalent   0    15 s
+``make eqsplit-regs-large``        38,074   12,150    equivalent   0    16 s
+``make eqsplit-top_layout-layout`` 341,415  89,706    undecided    2    1,974 s
+``make eqsplit-release-layout``    18,180   5,246     equivalent   0    8 s
+``make eqsplit-release-small``     17,404   4,938     equivalent   0    8 s
+``make eqsplit-axi_read-layout``   2,126    411       equivalent   0    1 s
+``make eqsplit-axi_read-small``    2,145    417       equivalent   0    1 s
+``make eqsplit-history-layout``    80,020   21,490    equivalent   0    21 s
+``make eqsplit-history-small``     20,808   3,109     equivalent   0    19 s
+``make eqsplit-tracker-layout``    23,276   5,914     equivalent   0    6 s
+``make eqsplit-tracker-small``     48,528   5,625     equivalent   0    15 s
+``make eqsplit-reassembly-layout`` 11,725   3,282     equivalent   0    3 s
+``make eqsplit-reassembly-small``  20,700   4,278     equivalent   0    5 s
+``make eqsplit-collector-layout``  19,008   5,021     equivalent   0    5 s
+``make eqsplit-collector-small``   30,062   7,852     equivalent   0    12 s
+``make eqsplit-bloom-layout``      62,058   13,433    equivalent   0    20 s
+``make eqsplit-bloom-small``       110,483  14,285    equivalent   0    13 s
+``make eqsplit-hash-layout``       9,783    1,158     equivalent   0    2 s
+``make eqsplit-hash-small``        101,183  9,282     equivalent   0    8 s
+``make eqsplit-window-layout``     628      166       equivalent   0    under 1 s
+``make eqsplit-window-small``      1,924    476       equivalent   0    under 1 s
+``make eqsplit-compare-layout``    17,320   4,672     equivalent   0    2 s
+``make eqsplit-compare-small``     17,443   4,692     equivalent   0    2 s
+``make eqsplit-command-layout``    16,605   3,922     equivalent   0    18 s
+``make eqsplit-command-small``     38,298   7,488     equivalent   0    57 s
+================================== ======== ========= ============ ==== ==========
+
+The job still finds a fault on the formatted sources. With ``&&`` changed to
+``||`` in the rate match's ``lower_hit``, a statement that the formatter
+wrapped, in a copy of the candidate sources, ``make eqsplit-ingress-layout``
+ended in a difference (exit 1) after 53 s and named
+``u_rate_match.lower_hit`` as the suspect.
+
 Running
 =======
 
