@@ -101,8 +101,8 @@ Timing margin                                   The clock is met by the synthesi
                                                 (``make synth``)
 Unbuffered paths                                Timed as synthesis writes it, before any
                                                 buffer is added, the netlist misses the clock
-                                                on nets of high fan-out, down to -1,145 ps
-                                                (small, record cache) and -7,806 ps (large,
+                                                on nets of high fan-out, down to -1,185 ps
+                                                (small, record cache) and -7,427 ps (large,
                                                 history). Layout must build buffer trees on
                                                 them (``make synth``)
 Key write decision path                         A key write is refused from the engine's
@@ -112,9 +112,10 @@ Key write decision path                         A key write is refused from the 
                                                 response. In the release 1.6 synthesis it had
                                                 161 ps of unbuffered slack in the large build
                                                 and 215 ps in the small. In the synthesis of
-                                                the split sources no path into the register
-                                                block has less than 269 ps of unbuffered slack
-                                                in the large build and 231 ps in the small
+                                                the final sources no path into the register
+                                                block has less than 374 ps of unbuffered slack
+                                                in the large build and 161 ps in the small,
+                                                where the worst starts in the command engine
                                                 (``make synth``)
 Hold and reset timing                           Synthesis times setup at one corner only. Hold
                                                 and the minimum port delays, and recovery and
@@ -131,7 +132,7 @@ Memory limit                                    Synthesis builds arrays of up to
                                                 4,097 to 8,192 bits that does not use a RAM
                                                 wrapper would also become flops without
                                                 stopping the run
-Layout by unit                                  The layout build synthesizes to 341,415 cells,
+Layout by unit                                  The layout build synthesizes to 341,647 cells,
                                                 so its 14 units are laid out apart and the
                                                 wiring between them and the reset synchronizer
                                                 are not laid out. Each unit's ports are timed

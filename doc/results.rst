@@ -438,8 +438,8 @@ more unbuffered slack in the small build, and the worst slack rose from +2
 to +9 ps in the small build and from +9 to +11 ps in the large build. Both
 gains lie within the spread of the seeded runs. The change also moved the
 large build's record cache path from +9 to +24 ps, although it touched no
-logic there, so the gains cannot be told from the variation. The layout
-figures of section Layout were measured before the change.
+logic there, so the gains cannot be told from the variation. The Bloom
+array was laid out again after the change (section Layout).
 
 Layout
 ======
@@ -451,16 +451,21 @@ laid out from the same layout settings (``syn/layout/config.mk``) and the
 same constraints as synthesis (``syn/dmsn.sdc``). A unit's ``rst_n`` carries
 the synchronized reset and is timed as a synchronous input, so reset
 recovery and removal are checked in every unit from clock tree synthesis on.
-The table gives the figures of every unit together, from one ``make pnr``
-call on the final sources.
+The table gives the figures of every unit together. All 15 units were laid
+out by one ``make pnr`` call on the formatted sources, and the four units
+whose sources changed after it (Bloom array, record cache, command engine
+and tracker) were laid out again on the final sources in the same build
+folder, with the synthesis and gate-level checks of the whole layout build,
+by ``make pnr LAYOUT_UNITS="command tracker cache"`` and ``make
+pnr-bloom``. ``make pnr-report`` then gave the figures of all 15.
 
 ======================================== ================== ========================== ====================================
 Figure                                   Target             Measured                   Make target
 ======================================== ================== ========================== ====================================
-Standard cells                           none set           466,068                    ``make pnr``
+Standard cells                           none set           465,766                    ``make pnr``
 Macros                                   none set           62                         ``make pnr``
-Area with macros                         none set           78,988 um2                 ``make pnr``
-Nets routed                              every net          479,577                    ``make pnr``
+Area with macros                         none set           78,902 um2                 ``make pnr``
+Nets routed                              every net          479,276                    ``make pnr``
 Nets left open                           0                  0                          ``make pnr``
 Router DRC violations                    0                  0                          ``make pnr``
 Worst setup slack at 400 MHz, WC / BC    >= 0               285.5 / 905.7 ps           ``make pnr``
@@ -471,8 +476,9 @@ Routed units proved equal to their RTL   every unit, exit 0 15 of 15            
 ======================================== ================== ========================== ====================================
 
 The worst setup slack lies in the collector at WC and in ingress at BC. The
-call took 33 minutes on 8 cores beside simulations. The table gives the
-figures of each unit from the same call (``make pnr``, slack in ps).
+call of all 15 units took 31 minutes with three cores a unit, and the second
+call of three units 9 minutes, both beside simulations on the same 8 cores.
+The table gives the figures of each unit (``make pnr``, slack in ps).
 
 =========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
 Unit        Cells   Macros Area um2  Routed  Open DRC WC setup WC hold BC setup BC hold Equiv
@@ -484,18 +490,18 @@ hash         12,098      0   1,580.2  12,808    0   0   1623.6    25.8   1830.4 
 collector    21,194      0   3,002.9  21,483    0   0    285.5    40.6   1192.6    25.9 pass
 reassembly   15,301     16   5,800.5  16,071    0   0    697.1    63.1   1554.8    12.5 pass
 regs         50,337      0   8,397.9  51,559    0   0    890.7    69.1   1556.5    30.5 pass
-command      20,461      0   2,690.3  21,418    0   0    832.1    48.4   1230.4    28.8 pass
+command      20,525      0   2,696.8  21,482    0   0    863.0    48.8   1220.3    33.0 pass
 ingress      22,294      8   4,757.1  23,800    0   0    317.3    55.8    905.7    13.8 pass
 compare      24,913      0   3,214.2  27,043    0   0   1251.3    23.0   1390.3    24.1 pass
 release      20,935      0   3,011.7  21,302    0   0   1330.2    49.1   1668.5    25.4 pass
 tracker      28,628      4   4,729.2  29,208    0   0    871.7    60.4   1405.0    28.5 pass
-cache        59,997     26  14,269.5  62,215    0   0    802.8    38.9   1276.5    31.0 pass
-bloom        73,110      0  10,169.7  73,902    0   0   1098.2    60.2   1348.7    27.0 pass
+cache        59,333     26  14,167.6  61,552    0   0    782.3    43.9   1267.5    23.3 pass
+bloom        73,408      0  10,179.2  74,200    0   0   1045.9    46.1   1337.6    28.2 pass
 history     109,313      8  16,591.8 110,350    0   0    808.2    35.9   1470.8    28.2 pass
 =========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
 
-In the same call the gate-level checks ran on the synthesized netlist of the
-whole layout build. The table gives their results.
+In the second call the gate-level checks ran on the synthesized netlist of
+the final whole layout build. The table gives their results.
 
 ======================================== ================== ========================== ====================================
 Gate-level check                         Target             Measured                   Make target
