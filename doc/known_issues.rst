@@ -377,6 +377,31 @@ Split proof of the large record cache           The equivalence check of the spl
                                                 proved at every size (``make
                                                 eqsplit-cache-large``, Damson-DPI Formal
                                                 Verification, section Split Equivalence)
+Format proof of the top                         The formatted sources were proved equal to
+                                                the revision before the formatting unit by
+                                                unit in the layout and small builds, and
+                                                ingress and the register block also in the
+                                                large build. The proof of the whole layout
+                                                top ended undecided (exit 2) after 1,974 s
+                                                and the large record cache again after 913 s,
+                                                so the glue of ``dmsn_top`` and the build tops
+                                                and the large builds of the other units are
+                                                not proved. Synthesis of the large and small
+                                                builds gave the same netlists, byte for byte,
+                                                from the sources before and after the
+                                                formatting (``make eqsplit-UNIT-BUILD``,
+                                                Damson-DPI Formal Verification, section Split
+                                                Equivalence)
+Checker observation outputs                     The command engine, the record cache and the
+                                                tracker entries drive six outputs that only
+                                                the bound checkers read. The command engine
+                                                and the record cache were proved equal to
+                                                their form before these outputs with the
+                                                outputs taken off a copy of the netlist, so
+                                                what the outputs carry is checked in
+                                                simulation only, by the cover points that
+                                                read them. The laid-out units carry them as
+                                                output pins (``make pnr``)
 Parity model liveness                           The Murphi model of the cache pipeline checks
                                                 safety with single-bit failures (one failing
                                                 word at a time, lane 0, two records) but not
