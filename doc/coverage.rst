@@ -120,10 +120,39 @@ Test                                       Parts
                                            line_rate_scrub, others
 ``top_parity_figures``                     filter_scrub_full_load, cache_scrub_passes,
                                            line_rate_scrub, others
-``top_rate_match_large``                   latency_sweep, others
-``top_rate_match``                         latency_sweep, others
-``top_police_figures``                     latency, line_rate, replay_sixteen_ids,
-                                           others
+``top_rate_match_large``                   latency_sweep_seeds_1_to_5,
+                                           latency_sweep_seeds_6_to_10,
+                                           latency_sweep_seeds_11_to_15,
+                                           latency_sweep_seeds_16_to_20, others
+``top_rate_match``                         latency_sweep_seeds_1_to_5,
+                                           latency_sweep_seeds_6_to_10,
+                                           latency_sweep_seeds_11_to_15,
+                                           latency_sweep_seeds_16_to_20, others
+``top_rate_match_stream_large``            latency_sweep_seeds_1_to_5,
+                                           latency_sweep_seeds_6_to_10,
+                                           latency_sweep_seeds_11_to_15,
+                                           others (seeds 16 to 20)
+``top_rate_match_stream``                  latency_sweep_seeds_1_to_5,
+                                           latency_sweep_seeds_6_to_10,
+                                           latency_sweep_seeds_11_to_15,
+                                           others (seeds 16 to 20)
+``top_police_figures``                     latency_seeds_1_to_5, latency_seeds_6_to_10,
+                                           latency_seeds_11_to_15,
+                                           latency_seeds_16_to_20, line_rate,
+                                           replay_sixteen_ids, others
+``top_police_latency_large``               latency_seeds_1_to_5, latency_seeds_6_to_10,
+                                           latency_seeds_11_to_15,
+                                           others (seeds 16 to 20)
+``top_police_latency_stream_large``        latency_seeds_1_to_5, latency_seeds_6_to_10,
+                                           latency_seeds_11_to_15,
+                                           others (seeds 16 to 20)
+``top_parity``                             reset_at_repair_under_traffic,
+                                           reset_during_repair (with repair_meets_set,
+                                           both_shadows_hard, stuck_filter_bit and the
+                                           four flips_during cases), others
+``top_parity_cache``                       lookup_meets_scrub_invalidation (with
+                                           neighbour_lookup_meets_scrub), others
+``top_parity_random_large``                random_flip_resets, others
 ``top_reassembly_figures``                 line_rate, line_rate_reordered_1pct,
                                            line_rate_reordered_5pct, latency_hit,
                                            others

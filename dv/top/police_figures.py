@@ -46,8 +46,9 @@ LATENCY_BURST = 255
 # Figure lines
 # ============================================================================
 
-def figure(name, build, value, target):
-    print(f"POLICE_FIGURE name={name}_{build.name} value={value} target={target}")
+def figure(name, build, value, target, seeds=None):
+    span = f" first_seed={seeds[0]} last_seed={seeds[-1]}" if seeds else ""
+    print(f"POLICE_FIGURE name={name}_{build.name} value={value} target={target}{span}")
 
 
 def share(part, whole):
@@ -368,13 +369,14 @@ async def line_rate(dut):
 # All-hit latency with policing on
 # ============================================================================
 
-async def latency(dut, forms=tuple(rate_match.SWEEP_FORMS)):
+async def latency(dut, forms=tuple(rate_match.SWEEP_FORMS), seeds=rate_match.SWEEP_SEEDS):
     build = build_of(dut)
     police = (ALL_GROUPS, [LATENCY_RATE] * GROUPS, [LATENCY_BURST] * GROUPS)
     summary = {}
     try:
-        await rate_match.latency_sweep(dut, forms=forms, police=police, summary=summary)
+        await rate_match.latency_sweep(dut, forms=forms, seeds=seeds, police=police,
+                                       summary=summary)
     finally:
         for form, (worst, seed, flagged) in summary.items():
-            figure(f"police_latency_{form}", build, worst, f"<={LATENCY_HIT}")
-            figure(f"police_latency_{form}_flagged", build, flagged, "0")
+            figure(f"police_latency_{form}", build, worst, f"<={LATENCY_HIT}", seeds)
+            figure(f"police_latency_{form}_flagged", build, flagged, "0", seeds)

@@ -184,11 +184,12 @@ async def sweep_form(env, seed, form, signatures, workload, police=False):
 
 async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS, police=None,
                         summary=None):
-    """The release 1.1 latency packets of every workload seed, in each traffic form.
+    """The release 1.1 latency packets of a group of workload seeds, in each form.
 
-    One environment runs every seed, and the signatures are swapped between
-    seeds by backdoor. A reset per seed would spend more time on the start-up
-    clear than on the traffic. Packets are numbered from 0 in each form.
+    One environment runs every seed of the group, and the signatures are
+    swapped between seeds by backdoor. A reset per seed would spend more time
+    on the start-up clear than on the traffic. Packets are numbered from 0 in
+    each form.
 
     police gives POLICE_ENABLE and the rates and bursts of the groups, written
     before the first seed, and every report must then be unflagged. summary,
@@ -233,9 +234,10 @@ async def latency_sweep(dut, forms=tuple(SWEEP_FORMS), seeds=SWEEP_SEEDS, police
         over, inside_over, beyond, flagged = (
             sum(result[field] for result in results[form].values()) for field in (2, 3, 4, 5))
         print(f"RATE_MATCH_LATENCY build={build.name} form={form} seeds={len(seeds)} "
-              f"max={worst} worst_seed={seed} worst_packet={packet} over={over} "
-              f"over_in_condition={inside_over} outside_condition={beyond} "
-              f"bound={LATENCY_HIT} filter_scrubs={scrubs['FILTER_SCRUBS']} "
+              f"first_seed={seeds[0]} last_seed={seeds[-1]} max={worst} worst_seed={seed} "
+              f"worst_packet={packet} over={over} over_in_condition={inside_over} "
+              f"outside_condition={beyond} bound={LATENCY_HIT} "
+              f"filter_scrubs={scrubs['FILTER_SCRUBS']} "
               f"cache_scrubs={scrubs['CACHE_SCRUBS']} "
               f"{f'police=on flagged={flagged} ' if police is not None else ''}"
               f"wall={time.time() - wall:.0f}s")

@@ -197,38 +197,47 @@ top_rate_match_TOP    := dmsn_top_small
 top_rate_match_DIR    := dv/top
 top_rate_match_MODULE := test_rate_match
 top_rate_match_FILES  := dv/top/small.f
-top_rate_match_PARTS  := latency_sweep
+top_rate_match_PARTS  := latency_sweep_seeds_1_to_5 latency_sweep_seeds_6_to_10 \
+                         latency_sweep_seeds_11_to_15 latency_sweep_seeds_16_to_20
 
 TESTS += top_rate_match_large
 top_rate_match_large_TOP    := dmsn_top_large
 top_rate_match_large_DIR    := dv/top
 top_rate_match_large_MODULE := test_rate_match_large
 top_rate_match_large_FILES  := dv/top/large.f
-top_rate_match_large_PARTS  := latency_sweep
+top_rate_match_large_PARTS  := latency_sweep_seeds_1_to_5 latency_sweep_seeds_6_to_10 \
+                               latency_sweep_seeds_11_to_15 latency_sweep_seeds_16_to_20
 
 TESTS += top_rate_match_stream_large
 top_rate_match_stream_large_TOP    := dmsn_top_large
 top_rate_match_stream_large_DIR    := dv/top
 top_rate_match_stream_large_MODULE := test_rate_match_stream_large
 top_rate_match_stream_large_FILES  := dv/top/large.f
+top_rate_match_stream_large_PARTS  := latency_sweep_seeds_1_to_5 latency_sweep_seeds_6_to_10 \
+                                      latency_sweep_seeds_11_to_15
 
 TESTS += top_rate_match_stream
 top_rate_match_stream_TOP    := dmsn_top_small
 top_rate_match_stream_DIR    := dv/top
 top_rate_match_stream_MODULE := test_rate_match_stream
 top_rate_match_stream_FILES  := dv/top/small.f
+top_rate_match_stream_PARTS  := latency_sweep_seeds_1_to_5 latency_sweep_seeds_6_to_10 \
+                                latency_sweep_seeds_11_to_15
 
 TESTS += top_parity
 top_parity_TOP    := dmsn_top_small
 top_parity_DIR    := dv/top
 top_parity_MODULE := test_parity
 top_parity_FILES  := dv/top/small.f
+top_parity_PARTS  := reset_at_repair_under_traffic \
+                     reset_during_repair+repair_meets_set+both_shadows_hard+stuck_filter_bit+flips_during_rebuild+flips_during_swap+flips_during_key_rotation+flips_during_clear
 
 TESTS += top_parity_cache
 top_parity_cache_TOP    := dmsn_top_small
 top_parity_cache_DIR    := dv/top
 top_parity_cache_MODULE := test_parity_cache
 top_parity_cache_FILES  := dv/top/small.f
+top_parity_cache_PARTS  := lookup_meets_scrub_invalidation+neighbour_lookup_meets_scrub
 
 TESTS += top_parity_random
 top_parity_random_TOP    := dmsn_top_small
@@ -243,6 +252,7 @@ top_parity_random_large_DIR    := dv/top
 top_parity_random_large_MODULE := test_parity_random_large
 top_parity_random_large_FILES  := dv/top/large.f
 top_parity_random_large_SEED   := 37
+top_parity_random_large_PARTS  := random_flip_resets
 
 TESTS += top_parity_figures
 top_parity_figures_TOP    := dmsn_top_small
@@ -304,7 +314,8 @@ top_police_figures_TOP    := dmsn_top_small
 top_police_figures_DIR    := dv/top
 top_police_figures_MODULE := test_police_figures
 top_police_figures_FILES  := dv/top/small.f
-top_police_figures_PARTS  := latency line_rate replay_sixteen_ids
+top_police_figures_PARTS  := latency_seeds_1_to_5 latency_seeds_6_to_10 latency_seeds_11_to_15 \
+                             latency_seeds_16_to_20 line_rate replay_sixteen_ids
 
 TESTS += top_police_figures_large
 top_police_figures_large_TOP    := dmsn_top_large
@@ -329,9 +340,13 @@ top_police_latency_large_TOP    := dmsn_top_large
 top_police_latency_large_DIR    := dv/top
 top_police_latency_large_MODULE := test_police_latency_large
 top_police_latency_large_FILES  := dv/top/large.f
+top_police_latency_large_PARTS  := latency_seeds_1_to_5 latency_seeds_6_to_10 \
+                                   latency_seeds_11_to_15
 
 TESTS += top_police_latency_stream_large
 top_police_latency_stream_large_TOP    := dmsn_top_large
 top_police_latency_stream_large_DIR    := dv/top
 top_police_latency_stream_large_MODULE := test_police_latency_stream_large
 top_police_latency_stream_large_FILES  := dv/top/large.f
+top_police_latency_stream_large_PARTS  := latency_seeds_1_to_5 latency_seeds_6_to_10 \
+                                          latency_seeds_11_to_15

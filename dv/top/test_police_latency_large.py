@@ -8,5 +8,20 @@ import police_figures
 
 
 @cocotb.test()
-async def latency(dut):
-    await police_figures.latency(dut, forms=("packets",))
+async def latency_seeds_1_to_5(dut):
+    await police_figures.latency(dut, forms=("packets",), seeds=range(1, 6))
+
+
+@cocotb.test()
+async def latency_seeds_6_to_10(dut):
+    await police_figures.latency(dut, forms=("packets",), seeds=range(6, 11))
+
+
+@cocotb.test()
+async def latency_seeds_11_to_15(dut):
+    await police_figures.latency(dut, forms=("packets",), seeds=range(11, 16))
+
+
+@cocotb.test()
+async def latency_seeds_16_to_20(dut):
+    await police_figures.latency(dut, forms=("packets",), seeds=range(16, 21))
