@@ -89,29 +89,32 @@ clean:
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage of every registered test on Verilator
 # ----------------------------------------------------------------------------
-# The longest case, the policed latency sweep of the small build, takes about
-# 15 minutes of CPU with coverage on, and about twice that on a busy machine.
-# Each test may run for an hour before it is stopped and counted as failed.
+# The longest run takes about five minutes of CPU with coverage on, and about
+# twice that on a busy machine. Each test may run for an hour before it is
+# stopped and counted as failed.
 COVERAGE_TIMEOUT ?= 3600
 
 # Tests and parts by their measured CPU times, longest first, are started
 # ahead of the others. A test's name stands for those of its parts that are
 # not named before it.
-COVERAGE_FIRST ?= top_police_figures.latency top_parity top_police_latency_stream_large \
-                  top_rate_match_stream_large top_police_latency_large \
-                  top_rate_match_large.latency_sweep top_channels_large \
-                  top_rate_match.latency_sweep top_rate_match_stream \
-                  top_parity_figures_large.filter_scrub_full_load top_channel_figures_large \
-                  top_reassembly_random_large.reordered_traffic top_parity_cache \
-                  top_parity_random_large top_attack_large.collision_attack \
-                  top_parity_figures.filter_scrub_full_load top_reassembly_limits \
-                  top_reassembly_figures_large top_parity_random \
-                  top_reassembly_random.reordered_traffic top_pressure_large top_figures \
-                  top_random_large top_parity_figures_large.line_rate_scrub \
+COVERAGE_FIRST ?= top_reassembly_random_large.reordered_traffic top_attack_large.collision_attack \
+                  top_reassembly_limits top_reassembly_figures_large top_pressure_large top_figures \
+                  top_reassembly_random.reordered_traffic top_random_large \
+                  top_channel_figures_large.fill_rate_one_channel \
+                  top_police_figures.latency_seeds_6_to_10 \
+                  top_channel_figures_large.fill_rate_both_channels \
+                  top_police_figures.latency_seeds_11_to_15 top_channel_figures_large \
+                  top_police_figures.latency_seeds_1_to_5 top_police_figures.latency_seeds_16_to_20 \
+                  top_parity_random_large.random_flip_resets \
+                  top_parity_figures_large.filter_scrub_full_load top_parity \
+                  top_reassembly_random_large top_parity_figures.filter_scrub_full_load \
+                  top_parity_random top_parity_figures_large.line_rate_scrub \
                   top_reassembly_figures.line_rate_reordered_5pct \
                   top_reassembly_figures_reordered_large \
-                  top_reassembly_figures.line_rate_reordered_1pct top_figures_large top_random \
-                  top_reassembly_random_large top_parity_figures_large top_keys \
+                  top_reassembly_figures.line_rate_reordered_1pct top_channels_large \
+                  top_figures_large top_rate_match_large top_rate_match_stream_large \
+                  top_police_latency_stream_large top_police_latency_large top_parity_cache \
+                  top_random top_rate_match_stream top_rate_match top_parity_figures_large top_keys \
                   top_parity_cache_large top_parity_figures top_reassembly top_police \
                   top_beats_large top_line_rate_keys_large top_police_line_rate_large \
                   top_line_rate_large top_line_rate_long_large top_police_figures_large \
