@@ -319,10 +319,10 @@ DR-44  Only group 5 was enabled and every mask also serious  A packet is charged
        drained the group, and another flow's packet          own by its mask
        of that group was flagged at its first hit
 DR-45  Keeping the first hits of a beat at the      serious  Policing runs at the collector's output. Beats top_police_figures
-       collector's input needed a count of 256 hits          are queued with every hit, each queued beat    (latency),
-       and a rank of every hit on the path into the          carries the refills of the beats without hits  top_police_latency_large, to
-       hit FIFO, two to three stages, and the large          before it, and a beat emits while the level's  p_police_latency_stream_larg
-       build's all-hit latency went from 48 to               whole part is at least 1 and drops the rest in e (sweeps with policing on),
+       collector's input needed a count of 256 hits          are queued with every hit, each queued beat    (latency_seeds cases),
+       and a rank of every hit on the path into the          carries the refills of the beats without hits  top_police_latency_large,
+       hit FIFO, two to three stages, and the large          before it, and a beat emits while the level's  top_police_latency_stream_large
+       build's all-hit latency went from 48 to               whole part is at least 1 and drops the rest in (sweeps with policing on),
        about 51 cycles                                       one cycle. The dropped count for the counters  make synth slack
                                                              is taken off the emit path
 DR-46  The per-beat loop of selecting a level,      serious  At the output the loop is one decrement a      make synth slack of the

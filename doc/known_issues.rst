@@ -554,7 +554,8 @@ Latency margin with policing on                 The latency sweeps with every gr
                                                 policing off (``make
                                                 test-top_police_latency_large``, ``make
                                                 test-top_police_latency_stream_large``, ``make
-                                                test-top_police_figures``, latency)
+                                                test-top_police_figures``, latency_seeds
+                                                cases)
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided

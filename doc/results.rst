@@ -54,7 +54,7 @@ Same, 20 seeds, packet and stream form              <= 48 cycles  47 / 48       
                                                                                  ``make test-top_rate_match_stream``,
                                                                                  ``make test-top_rate_match_large``,
                                                                                  ``make test-top_rate_match_stream_large``
-                                                                                 (latency_sweep)
+                                                                                 (latency_sweep_seeds cases)
 Seed that missed in release 1.2, reassembly on      <= 48 cycles  44 / 45        ``make test-top_reassembly_figures``,
                                                                                  ``make test-top_reassembly_figures_large``
                                                                                  (latency_hit)
@@ -204,7 +204,7 @@ flag nothing. The table gives the worst packet.
 ================================== ========================== ================ ================================================
 Run                                Target                     Small / large    Make target
 ================================== ========================== ================ ================================================
-Latency, policing on               <= 48 cycles, none flagged 47 / 48, none    ``make test-top_police_figures`` (latency),
+Latency, policing on               <= 48 cycles, none flagged 47 / 48, none    ``make test-top_police_figures`` (latency_seeds),
                                                               flagged          ``make test-top_police_latency_large``,
                                                                                ``make test-top_police_latency_stream_large``
 ================================== ========================== ================ ================================================

@@ -78,8 +78,9 @@ Spacing after a last beat, two cycles while ingress (report_charges), top_reasse
 reassembly is active
 All-hit latency of the latency workload at  top_rate_match, top_rate_match_stream,       --
 20 seeds, a candidate burst and a one-beat  top_rate_match_large,
-packet, the largest reports the condition   top_rate_match_stream_large (latency_sweep,
-allows                                      burst_then_short, short_reports)
+packet, the largest reports the condition   top_rate_match_stream_large (latency
+allows                                      sweep cases, burst_then_short,
+                                            short_reports)
 =========================================== ============================================ ===========================================
 
 Flow Context
@@ -771,7 +772,8 @@ Line rate with both scrubs on, each scrub   top_parity_figures, top_parity_figur
 completing a whole pass in the run          (line_rate_scrub)
 All-hit latency at 20 seeds with both       top_rate_match, top_rate_match_stream,       --
 scrubs on from reset, each counting passes  top_rate_match_large,
-during the sweep                            top_rate_match_stream_large (latency_sweep)
+during the sweep                            top_rate_match_stream_large (latency
+                                            sweep cases)
 Retire rate of the adversarial workload     top_figures (adversarial),                   --
 with the cache scrub on, which takes no     top_parity_figures, top_parity_figures_large
 lookup cycle (DR-37)                        (adversarial_scrub)
