@@ -81,18 +81,14 @@ falling edge. Assertion failures do not stop the test. They are counted from
 the test log after the run.
 
 Verilator evaluates the whole model again after every write from the
-testbench, also one that leaves a value as it was, and it applies a deposited
-value only after one more evaluation in which nothing changes. On Verilator
-the clock is therefore written at once rather than deposited, and the
-top-level environment writes ``s_axis_tvalid`` only when its value changes.
-The clock edges and the stimulus are the same as with deposits. In the tests
-compared (``top_rate_match``, ``top_figures_large`` and ``cache``), the case
-results, the printed figures, the points hit and the cover-point counts were
-identical. The execution counts of line and branch points are lower, because
-combinational blocks run in fewer evaluations and the edge after the last test
-case is no longer evaluated. In the cases of ``top_rate_match`` other than the
-latency sweep, the evaluations fell from 4.6 to 2.1 a clock cycle, and the CPU
-time of the top-level runs compared fell by 26% to 35%.
+testbench, also one that leaves a value as it was, so the top-level
+environment writes ``s_axis_tvalid`` only when its value changes. Writing the
+clock at once on Verilator, rather than as a deposit, which Verilator applies
+only after one more evaluation, saved a further part of the CPU time and left
+the figures of the tests compared unchanged. It was withdrawn because the
+unit test ``hash_large`` then failed the checker's ``beat_delivered``
+assertion at a reset asserted within a clock cycle, where the deposited clock
+and the simulator pass. The cause was not traced.
 
 A test passes when every test case in its results file passes and its log
 holds no error. A failure listed in ``dv/known_failing.txt`` counts as a known

@@ -31,12 +31,7 @@ async def _power_on(clock, reset):
     reset.value = 1
     await Timer(1, unit="ps")
     reset.value = 0
-
-    # Verilator applies a deposit only after one more evaluation of the model,
-    # in which nothing has changed. There the clock is written at once, which
-    # gives the same edges at the same times and saves that evaluation.
-    action = Immediate if cocotb.SIM_NAME.lower().startswith("verilator") else None
-    Clock(clock, CLOCK_NS, unit="ns", set_action=action).start(start_high=False)
+    Clock(clock, CLOCK_NS, unit="ns").start(start_high=False)
 
 
 async def reset(dut, cycles=5, reset_name="rst_n"):
