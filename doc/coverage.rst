@@ -264,11 +264,11 @@ Cover points are never excluded.
 Measured Figures
 ================
 
-The figures below were measured by ``make coverage`` within ``make ci`` in a
-clean clone of the final sources on 8 cores that no other work shared. All
-94 registered tests, 10 of them in 30 parts, were built and run on Verilator
-from a random start in 114 runs, which passed 721 cases with none failed, and
-no model failed to build. ``dv/known_failing.txt`` names none.
+The figures below were measured by ``make coverage`` on the final sources in
+a clean clone on 8 cores, on the models that a ``make ci`` run in the same
+clone had built. All registered tests were run on Verilator from a random
+start in 145 runs, which passed 742 cases with none failed.
+``dv/known_failing.txt`` names none.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.
@@ -300,25 +300,17 @@ in the figures rather than excluded. The exclusions removed 16 points: 10 in
 ``dmsn_collector.sv``, 1 in ``dmsn_tracker_entries.sv`` and 1 in
 ``dmsn_bloom_scrub.sv``.
 
-The coverage run took 1,905 s. Its model builds took 1,362 s of CPU time and
-its test runs 13,232 s, so on 8 cores it is bound by the total CPU time. The
-table gives the longest runs by CPU time.
+The coverage run took 1,623 s and spent 12,695 s of CPU time on its test
+runs, so on 8 cores it is bound by the total CPU time. The table gives the
+longest runs by CPU time.
 
 ==================================================== ====== =======
 Run                                                  CPU s  Wall s
 ==================================================== ====== =======
-``top_police_figures.latency``                          774     787
-``top_parity``                                          509     527
-``top_channels_large``                                  483     497
-``top_rate_match_stream_large``                         465     480
-``top_police_latency_stream_large``                     463     481
-``top_rate_match_large.latency_sweep``                  453     474
-``top_police_latency_large``                            452     468
-``top_rate_match_stream``                               413     414
-``top_rate_match.latency_sweep``                        406     419
-``top_channel_figures_large``                           386     386
+``top_parity_figures_large.filter_scrub_full_load``     326     327
+``top_reassembly_random_large.reordered_traffic``       284     284
+``top_parity_figures.filter_scrub_full_load``           239     240
 ==================================================== ====== =======
 
-The longest run is the policed latency sweep of the small build, one case
-over 20 seeds in both traffic forms, and it is not split. On 2 cores the
-same work would take over 120 minutes.
+Each of these is one case with one seed and is not split. On 2 cores the
+same work would take about two hours.

@@ -236,26 +236,30 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     ``make ci`` ran in 38 min 20 s (2,300 s) in a
-                                                clean clone of the final sources on 8 cores
-                                                that no other work shared, against the
-                                                half-hour aim: lint and elaboration about 1
-                                                minute, mutants beside formal about 5.5
-                                                minutes, coverage 1,905 s. Two changes were
-                                                made to the coverage run. It runs the longest
-                                                tests as parallel parts by case and schedules
-                                                builds and runs from one pool of job slots,
-                                                and it then starts the tests in the order of
-                                                their measured CPU times. The run is now bound
-                                                by its total CPU time (1,362 s of model builds
-                                                and 13,232 s of tests), not by one test, so
-                                                the aim needs faster models. Exposing to the
-                                                testbench only the signals it touches, in
-                                                place of every signal, was not tried. On a
-                                                2-core machine the run would take over 120
-                                                minutes, beyond the limit of continuous
-                                                integration (``make ci``, Damson-DPI RTL
-                                                Coverage, section Measured Figures)
+Continuous integration time                     Every run of more than about 5 CPU-minutes
+                                                is split into parts by case or by a group of
+                                                five seeds, and the top-level environment
+                                                writes the input valid only when it changes.
+                                                The longest run now takes 326 s of CPU, and
+                                                the final coverage run 1,623 s on 8 cores with
+                                                its models built, after lint, elaboration,
+                                                mutants and formal in about 6.5 minutes. The
+                                                run is bound by its total CPU time (12,695 s
+                                                of tests and about 1,500 s of model builds),
+                                                so ``make ci`` stays above the half-hour aim
+                                                by some minutes, and on a 2-core machine it
+                                                would take about two hours, at the limit of
+                                                continuous integration (``make ci``,
+                                                Damson-DPI Results, section Continuous
+                                                Integration Time)
+Clock written at once                           Writing the clock at once on Verilator saved
+                                                about a quarter of the CPU time of the
+                                                top-level runs, but the unit test
+                                                ``hash_large`` then failed the
+                                                ``beat_delivered`` assertion at a reset
+                                                asserted within a clock cycle. The change was
+                                                withdrawn and the cause not traced
+                                                (``make coverage ONLY=hash_large``)
 Reassembly covers reordering, not loss          A lost segment keeps its flow's later segments
                                                 held until HOLD_LIMIT, and they are then
                                                 scanned without carry across the loss. The

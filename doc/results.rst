@@ -628,20 +628,25 @@ largest.
 Continuous Integration Time
 ===========================
 
-``make ci`` passed in a clean clone of the final sources on 8 cores, which
-no other work shared, in 38 min 20 s (2,300 s), against an aim of half an
-hour. It runs lint beside elaboration, then mutants beside formal, then
-coverage. The table gives the stage times of that run.
+``make ci`` was run in a clean clone on 8 cores, beside one simulation. Lint
+and elaboration, mutants (97 passed, 0 failed) and formal passed in 6 min 40
+s, and coverage then failed on one run (``hash_large``), because the
+testbench wrote the clock at once on Verilator. The clock is deposited again
+on the final sources, and ``make coverage`` was run again in the same clone,
+on the models that the first run had built. It passed in 1,623 s. No whole
+``make ci`` was run on the final sources. The table gives the stage times.
 
-========================== ============== ============
-Stage                      Time           Make target
-========================== ============== ============
-Lint and elaboration       about 1 min    ``make ci``
-Mutants and formal         about 5.5 min  ``make ci``
-Coverage                   1,905 s        ``make ci``
-Whole run                  2,300 s        ``make ci``
-========================== ============== ============
+============================== ============== ================
+Stage                          Time           Make target
+============================== ============== ================
+Lint and elaboration           about 1 min    ``make ci``
+Mutants and formal             about 5.5 min  ``make ci``
+Coverage, first run, built     1,583 s        ``make ci``
+Coverage, final sources        1,623 s        ``make coverage``
+============================== ============== ================
 
-The coverage run spent 1,362 s of CPU time on model builds and 13,232 s on
-its 114 test runs. Damson-DPI Known Issues, section Weaknesses, gives the
+The final coverage run spent 12,695 s of CPU time on 145 test runs. Its
+longest run, ``top_parity_figures_large.filter_scrub_full_load``, took 326 s
+of CPU, and no other run took over 300 s. The model builds of the first run
+took 1,484 s of CPU. Damson-DPI Known Issues, section Weaknesses, gives the
 reasons that the aim is missed.
