@@ -194,8 +194,8 @@ with one folded suffix, both fetched for    (adversarial), top_updates
 one candidate                               (case_pair_under_traffic)
 Two case-sensitive records whose keys       top_beats_large (nested_classes)             --
 differ only in case
-Offset, depth and rule-group mask           compare (random_records), top_random,        --
-                                            top_random_large
+Offset, depth and rule-group mask           compare (random_records, wide_offsets),      --
+                                            top_random, top_random_large
 Generation window of a record               compare (random_records), top_command        --
                                             (delete_in_flight), top_updates
                                             (every_opcode_under_traffic,

@@ -25,6 +25,7 @@ module dmsn_compare
   localparam int HALF_BITS = GEN_BITS / 2;
   localparam int START_BITS = POS_BITS + 2;
   localparam int FIELD_BITS = 16;
+  localparam int BOUND_BITS = ((START_BITS > FIELD_BITS) ? START_BITS : FIELD_BITS) + 1;
   localparam logic [7:0] LENGTH_MIN = 8'(MIN_SIGNATURE);
   localparam logic [7:0] LENGTH_MAX = 8'(MAX_SIGNATURE);
   localparam logic [7:0] CLASS_COUNT = 8'(CLASSES);
@@ -33,6 +34,7 @@ module dmsn_compare
 
   typedef byte_t [MAX_SIGNATURE-1:0] signature_t;
   typedef logic signed [START_BITS-1:0] start_t;
+  typedef logic signed [BOUND_BITS-1:0] bound_t;
   typedef logic [HALF_BITS-1:0] half_t;
 
   // Parsed record
@@ -190,7 +192,8 @@ module dmsn_compare
     logic   [FIELD_BITS-1:0] depth_s2;
     pos_t                    end_pos_s2;
     logic   [  FIELD_BITS:0] depth_limit_s2;
-    start_t                  offset_signed_s2;
+    bound_t                  start_bound_s2;
+    bound_t                  offset_bound_s2;
 
     always_ff @(posedge clk) begin
       if (lane_valid_s1[lane]) begin
@@ -200,12 +203,15 @@ module dmsn_compare
       end
     end
 
-    assign depth_limit_s2   = {1'b0, offset_s2} + {1'b0, depth_s2};
-    assign offset_signed_s2 = start_t'({1'b0, offset_s2});
+    assign depth_limit_s2  = {1'b0, offset_s2} + {1'b0, depth_s2};
+
+    // Widen both sides so that offsets of 0x8000 and above stay positive
+    assign start_bound_s2  = bound_t'(signed'(parsed_s2_q[lane].start));
+    assign offset_bound_s2 = bound_t'({1'b0, offset_s2});
 
     always_comb begin
       parsed_s2[lane] = parsed_s2_q[lane];
-      parsed_s2[lane].position_ok = (parsed_s2_q[lane].start >= offset_signed_s2)
+      parsed_s2[lane].position_ok = (start_bound_s2 >= offset_bound_s2)
                                   && ((depth_s2 == '0)
                                   || ({3'b0, end_pos_s2} < depth_limit_s2));
     end

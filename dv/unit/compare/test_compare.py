@@ -20,6 +20,7 @@ TAG_BITS = 7
 LINE_BITS = 9
 WINDOW_LATENCY = 3
 LATENCY = 5
+LARGEST_PACKET = 9216
 ALL_ONES = (1 << 64) - 1
 
 
@@ -337,6 +338,56 @@ async def carried_bound(dut):
         assert bench.expected[0][-1][3] == match, f"case {entry} disagrees with the rule"
     await bench.flush()
     assert bench.results == len(cases)
+
+
+@cocotb.test()
+async def wide_offsets(dut):
+    """Offsets with bit 15 set, and their 0x7FFF edge, against starts at both ends of a packet."""
+    random = rng(3)
+    last = LARGEST_PACKET - 1
+    payload = bytearray(b"-" * LARGEST_PACKET)
+    payload[0:10] = b"HELLOWORLD"
+    payload[last - 9:last + 1] = b"HELLOWORLD"
+    packets = {
+        0: Packet(random, 0, carried=b"", payload=bytes(payload)),
+        1: Packet(random, 1, carried=b"XXXXZ", payload=bytes(payload)),
+    }
+    for packet in packets.values():
+        packet.garbage = b"Z" * 64
+        packet.info["generation"] = 10
+        packet.info["group_mask"] = 0xFFFF
+    bench = await start(dut, packets, 2000)
+
+    def record(text, offset, depth):
+        return record_bytes(1, ALL_ONES, 0x5678, len(text), 5, False, 0, offset, depth, text)
+
+    text = b"HELLOWORLD"
+    cases = [
+        # tag, end, record, match
+        (0, 9, record(text, 0x8000, 0), False),
+        (0, 9, record(text, 0x8000, 0x0100), False),
+        (0, 9, record(text, 0xFFFF, 0), False),
+        (0, 9, record(text, 0xFFFF, 0xFFFF), False),
+        (0, 9, record(text, 0x7FFF, 0), False),
+        (0, 9, record(text, 0x7FFF, 0x8001), False),
+        (0, last, record(text, 0x8000, 0), False),
+        (0, last, record(text, 0xC000, 0x4000), False),
+        (0, last, record(text, 0xFFFF, 1), False),
+        (0, last, record(text, 0x7FFF, 0), False),
+        (0, last, record(text, 0x7FFF, 0x0001), False),
+        (1, 9, record(b"ZHELLOWORLD", 0x8000, 0), False),
+        (0, 9, record(text, 0, 0xFFFF), True),
+        (0, last, record(text, last - 9, 0), True),
+        (0, last, record(text, last - 9, 10), True),
+        (0, last, record(text, last - 9, 9), False),
+        (0, last, record(text, last - 8, 0), False),
+    ]
+    for entry, (tag, end, image, match) in enumerate(cases):
+        await bench.step([(entry, tag, end, 5, image, False),
+                          (entry ^ 0x10, tag, end, 5, image, False)])
+        assert bench.expected[0][-1][3] == match, f"case {entry} disagrees with the rule"
+    await bench.flush()
+    assert bench.results == 2 * len(cases)
 
 
 @cocotb.test()
