@@ -873,7 +873,7 @@ Latency                     Pipeline sum: ingress 4, window 1, hash 2, Bloom
                             array 4, collector 5, tracker 3, release 8, about
                             27 cycles for a packet's last beat with no
                             candidate. A packet with one candidate sends its
-                            first report beat after 37 cycles, and the output
+                            first report beat after 38 cycles, and the output
                             allowance (2 beats large, 1 small) and the
                             candidate queue share the rest of 48
 Adversarial rate            One candidate a cycle through the collector and

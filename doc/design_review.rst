@@ -337,8 +337,8 @@ DR-47  A packet with a level of 0.5 met an ADD      serious  Policing decides wh
        reached the filter before or after its beat           flagged report lists true matches only,        writes_under_traffic)
        decided whether a later true occurrence was           exactly those of its kept hits while no update
        kept, and the group's level then differed             or register write meets the traffic. Register
-       for later packets. Key changes, SWAP and              writes apply from the packets whose first beat
-       register writes under traffic did the same            is accepted in the cycle after the write.
+       for later packets. Key changes, SWAP and              writes apply to packets whose first beat is
+       register writes under traffic did the same            accepted two or more cycles after the write.
                                                              Holding an ADD's bits until its commit was not
                                                              taken, because only flagged reports can differ
 DR-48  A literal loaded under 16 signature IDs      serious  The bound is in candidates. The specification  top_police_figures (replay,

@@ -120,6 +120,33 @@ use ID 127 on channel 0, and channel 1 carries fills only. Responses may
 return in any order across IDs, and ``m_axi_rready`` and ``m_axi1_rready`` are
 held high outside reset, so a channel's read data never waits on the block.
 
+Port timing
+-----------
+
+The block is timed for a ``clk`` of 400 MHz, a period of 2,500 ps. Delays at
+the block boundary are measured from the rising edge of ``clk`` at the
+block's clock pin. The table gives the input and output delays outside the
+block that every port is timed against.
+
+===================================== ============= ======== ========
+Ports                                 Delay         Maximum  Minimum
+===================================== ============= ======== ========
+Every input but ``clk`` and ``rst_n`` Input delay   500 ps   50 ps
+Every output                          Output delay  500 ps   -50 ps
+``rst_n``                             Not timed
+===================================== ============= ======== ========
+
+An input arrives at most 500 ps after the edge, and the rest of the period
+is left for the block's path from the port and its setup. An input changes
+no earlier than 50 ps after the edge, and the block's hold at its inputs
+relies on that. An output must be valid 500 ps before the next edge, so the
+block delivers it within 2,000 ps of the edge. The output delay of -50 ps
+requires every output to change no earlier than 50 ps after the edge. The
+output minimum matches the input minimum, so two blocks, or two units of the
+block, wired port to port meet hold between them. ``rst_n`` asserts
+asynchronously and feeds only the block's reset synchronizer, so no path
+from it is timed.
+
 Input Stream
 ============
 
@@ -194,10 +221,11 @@ When a context is started or continued from a packet of length ``n`` taking
 sequence number ``s``, the expected sequence becomes ``s + n`` modulo 2^32
 and the carried bytes become the last 63 bytes of the old carried bytes
 (none when the context is started) followed by the payload, fewer when the
-stream is shorter. A packet of zero
-bytes keeps the carried bytes it found. A packet cut for oversize leaves the
-context invalid. A sequence gap counts in SEQUENCE_GAPS. Back-to-back packets
-of one flow always see the context left by the packet before them.
+stream is shorter. A packet of zero bytes that continues a context keeps
+its carried bytes, and one that starts it leaves none. A packet cut for
+oversize leaves the context invalid. A sequence gap counts in SEQUENCE_GAPS.
+Back-to-back packets of one flow always see the context left by the packet
+before them.
 
 The carried bytes take part in matching as if they directly preceded the
 payload, so a signature may start in an earlier segment and end in this one.
@@ -255,9 +283,10 @@ the window, or context invalid
 Behind outside the window                As with reassembly off          As with reassembly off
 ======================================== =============================== ================================
 
-The zero-byte row applies at any distance. A segment cut for oversize
-leaves the context invalid in the rows that start or continue it, and
-unchanged in the rows that leave it unchanged.
+The zero-byte row applies at any distance from the expected sequence of a
+valid context. A segment cut for oversize leaves the context invalid in the
+rows that start or continue it, and unchanged in the rows that leave it
+unchanged.
 
 A segment of a flow whose held segments are being released joins the end of
 that release whatever its class, unless it has zero bytes. "Started at
@@ -267,8 +296,9 @@ expected sequence of a valid context therefore moves backward only when a
 segment behind it by more than HOLD_WINDOW restarts it, and a duplicate, a
 keepalive or an overlapping retransmission never pulls it back. A segment of zero bytes is never held and never joins.
 
-A segment that leaves the buffer is classed again by the same table when it
-enters the scanner, but it is never held again and never joins.
+A segment that leaves the buffer is classed again when it enters the
+scanner, by this table while reassembly is on and by the table of section 3.4
+once it is off. It is never held again and never joins.
 
 Holding
 -------
@@ -388,9 +418,9 @@ Second hole in one flow         The segment is refused and joins a flush of the
                                 flow.
 Ahead by more than HOLD_WINDOW  Scanned as with reassembly off when the flow
                                 holds nothing, joining a flush otherwise.
-HOLD_LIMIT                      The entry is flushed between HOLD_LIMIT + 1 and
-                                HOLD_LIMIT + HOLE_ENTRIES + 8 cycles after the
-                                hold decision that created it.
+HOLD_LIMIT                      The flush of the entry is decided between
+                                HOLD_LIMIT + 1 and HOLD_LIMIT + HOLE_ENTRIES + 8
+                                cycles after the hold decision that created it.
 Reassembly turned off           Every entry is flushed. Later segments are
                                 classed as with reassembly off.
 Reset                           Every held segment is discarded.
@@ -490,7 +520,8 @@ its start and ``k`` the packet's carried bytes.
 6. R is linked in its bucket's chain within the first CHAIN_LIMIT extension
    rows (section 8.2).
 
-A record reports at most one match per end offset. A malformed record
+The host links each record in one slot at a time. A record linked in
+several slots is read and reported once for each. A malformed record
 contributes no match and sets the packet's scan-error flag when it is read.
 A record whose read returns an AXI error response contributes no match and
 sets the flag. A bucket chain longer than CHAIN_LIMIT extension rows sets the
@@ -882,6 +913,8 @@ Register map
 The registers are 32 bits wide. The table lists them. Access RO ignores
 writes, W1C clears the bits written as 1, and WO reads as 0. An access to an
 address not listed returns SLVERR. Write strobes select the bytes written.
+A write is accepted in the cycle in which the later of its address and data
+transfers completes.
 
 A write to a key word of a bank in use returns SLVERR and changes nothing. An
 accepted key write flushes the descriptor prefetch buffer, so every descriptor
@@ -959,10 +992,13 @@ Offset  Name               Access Reset        Fields
                                                BURST, whole candidates
 ======= ================== ====== ============ ========================================
 
-VERSION reads 0x0106 in release 1.6. A write to CTRL takes effect in the
-cycle after it is accepted, and clearing REASSEMBLY flushes every hole
-entry. Lines in use count the lines of held segments and those charged to
-a segment being received. STATUS shows the engine waiting while a
+VERSION reads 0x0106 in release 1.6. A CTRL write applies to packets whose
+first beat is accepted two or more cycles after the write is accepted, and
+clearing REASSEMBLY flushes every hole entry. Lines in use count the lines
+of held segments and those charged to a segment being received. Lines,
+descriptors and hole entries stay in use until the segments that hold them
+have left the buffer, and a segment that joins a flush holds a descriptor
+and lines as a held segment does. STATUS shows the engine waiting while a
 SWAP waits for its map change and drain, and running while any other
 descriptor executes, a REBUILD waiting for the spare's clear included. FILTER_MAP resets to 0x10 in the layout build. A 64-bit register pair is read
 low word first: reading CUR_GEN_LO or OLDEST_GEN_LO holds the high word for
@@ -1015,10 +1051,12 @@ n    Counter                Counts
 22   FLUSHED_SEGMENTS       Segments that left the buffer in a flush
                             (joiners included), counted at scanner entry
 23   REFUSED_HOLDS          Segments ahead within the window that were
-                            not held, and segments that started a flush of
-                            their flow by refusal. A segment of zero bytes,
-                            or one that joins a release already pending,
-                            is not counted
+                            not held, and segments ahead of the expected
+                            sequence and not held while their flow holds
+                            segments (a second hole, beyond HOLD_WINDOW or
+                            no room), which start a flush. A segment of zero
+                            bytes, or one that joins a release already
+                            pending, is not counted
 24   PROBE_PARITY           Cycles with a probe read failing parity
 25   FILTER_REPAIRS         Filter segments written by a repair
 26   FILTER_HARD            Filter parity errors that could not be repaired
@@ -1037,6 +1075,10 @@ n    Counter                Counts
 37+g DROPPED_g              Hits dropped in packets charged to rule group
                             ``g`` (0 to 15)
 ==== ====================== ===================================================
+
+Each record lookup counts once in CACHE_HITS or CACHE_MISSES. A lookup that
+merges onto a fill in flight or waits on a wait list counts as a miss, so
+without parity failures the two add up to RECORDS_FETCHED.
 
 Interrupts
 ----------
@@ -1103,8 +1145,8 @@ Policing register write and         POLICE_ENABLE and POLICE_GROUP are sampled p
 packets in flight                   when its first beat is accepted (a released segment
                                     when its first beat enters the scanner). A write
                                     applies to every packet whose first beat is accepted
-                                    in the cycle after the write is accepted or later,
-                                    which includes every packet accepted after the write's
+                                    two or more cycles after the write is accepted, which
+                                    includes every packet accepted after the write's
                                     response, and to none accepted earlier (section 16.2).
 Descriptor and packets in flight    A commit applies to packets whose first beat is
                                     accepted after CUR_GEN changes. Filter bits and links
@@ -1319,8 +1361,8 @@ Filter scrub
 
 The filter scrub runs while CTRL.SCRUB_ENABLE is set, as it is after reset,
 from the second cycle after STATUS.INIT_DONE is set. Both scrubs take the
-enable through one register stage, so a write of CTRL stops or starts them
-two cycles after it is made. One pointer names the word
+enable through one more register stage, so a CTRL write stops or starts
+them one cycle later than it applies to packets. One pointer names the word
 address that the scrub reads in every filter and segment.
 
 An idle read cycle is a cycle in which no probe reads the filters, because
@@ -1602,7 +1644,7 @@ most ``A`` cycles later than it would with an output that owes nothing, and
 the rest of its latency comes from the hit path and the candidate queue.
 
 A packet whose last beat raises one candidate, with nothing else in the block,
-sends the first beat of its report 37 cycles after its last beat is accepted,
+sends the first beat of its report 38 cycles after its last beat is accepted,
 in both the large and the small build, and each further report beat takes
 one cycle. Let ``C`` be the candidates of the packet and of the earlier
 packets whose candidates are still being verified when its last beat is
@@ -1614,14 +1656,14 @@ others and can delay one of them by a cycle, and release drains the matches
 of a candidate one pair a cycle behind its tracker entry, so each candidate
 or pair beyond the first adds at most two cycles. The reports of those
 packets leave before the packet's own, and other reports owe at most ``A``
-beats, so the latency is at most ``37 + 2(C - 1) + (R - 1) + A = 34 + 2C + R
+beats, so the latency is at most ``38 + 2(C - 1) + (R - 1) + A = 35 + 2C + R
 + A`` cycles. The figure of 48 cycles therefore holds for all-hit traffic in
 which every packet meets the condition below.
 
 =================================== ======== ========
 Condition at each last beat         Large    Small
 =================================== ======== ========
-``2C + R`` at most                  12       13
+``2C + R`` at most                  11       12
 =================================== ======== ========
 
 Every earlier packet that raised a candidate and whose report has not left

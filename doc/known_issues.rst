@@ -24,9 +24,9 @@ design, which no test shows as a failure.
 Weakness                                        Detail
 =============================================== ==============================================
 Latency condition                               The specification bounds the all-hit latency
-                                                by ``34 + 2C + R + A`` and states the 48-cycle
+                                                by ``35 + 2C + R + A`` and states the 48-cycle
                                                 figure for traffic with ``2C + R`` of at most
-                                                12 (large) and 13 (small) at every last beat.
+                                                11 (large) and 12 (small) at every last beat.
                                                 The bound counts two cycles for every candidate
                                                 and pair of matches beyond the first, which the
                                                 directed cases reach, so it is far narrower than

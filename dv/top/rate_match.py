@@ -20,7 +20,9 @@ SWEEP_FORMS = {
 
 SEED_SIGNATURES = 48
 
-# Latency condition at each last beat: 2C + R at most the budget
+# Traffic bound at each last beat, 2C + R at most the budget. It is one above
+# the latency condition of the specification, so the directed cases also
+# cover the first term beyond it.
 CONDITION_BUDGET = {"large": 12, "small": 13}
 PACKETS_IN_FLIGHT = 64
 
