@@ -279,11 +279,6 @@ Join at a flush                                 A segment accepted and not yet d
                                                 the flush whatever its class, so a segment
                                                 ahead of the held ones is scanned with the gap
                                                 flag and restarts the context
-Age stamp wrap                                  A hole entry's age is taken from a 32-bit cycle
-                                                counter. With HOLD_LIMIT within about 64 cycles
-                                                of 2^32 - 1, an entry's age can wrap before the
-                                                age scan sees it past the limit, and the entry
-                                                is then held for another 2^32 cycles
 Timeouts in the reference model                 The model places a timeout flush only on flows
                                                 that are idle around the timeout. The case
                                                 of a hold meeting a timeout of its flow

@@ -437,6 +437,10 @@ the flow stays in step (DR-25)              top_reassembly_limits               
 Lost segment ends in a timeout flush, and   top_reassembly (lost_segment_timeout),       ``cover_reassembly_timeout_flush``
 the flow's later segments scan with carry   reassembly (timeout_flush)
 (DR-26)
+Timeout within its bounds at HOLD_LIMIT     reassembly (timeout_at_largest_limits)       ``cover_reassembly_timeout_flush``
+0xFFFFFFFF and the HOLE_ENTRIES values
+below it, the idle time skipped by moving
+the cycle counter forward
 Holds at the admission limit, a refusal     top_reassembly_limits (joins_at_line_limit,  ``cover_reassembly_admission_limit``,
 joining with the reserve, and segments      joins_at_descriptor_limit), reassembly       ``cover_reassembly_join_at_limit``,
 offered right behind a fill waiting for     (lines_exhausted, descriptors_exhausted),    ``cover_reassembly_descriptors_exhausted``,

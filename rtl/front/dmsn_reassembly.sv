@@ -41,7 +41,8 @@ module dmsn_reassembly
   localparam int BUFFER_WORDS = HELD_LINES * BEATS_PER_LINE;
   localparam int BUFFER_ADDRESS_BITS = HELD_LINE_BITS + BEAT_INDEX_BITS;
   localparam int SEGMENT_LINE_BITS = $clog2(LARGEST_LINES + 1);
-  localparam int STAMP_BITS = 32;
+  // One bit over HOLD_LIMIT, so the scan sees an age past any limit before it wraps
+  localparam int STAMP_BITS = $bits(regs_config.hold_limit) + 1;
 
   typedef logic [HELD_LINE_BITS:0] line_count_t;
   typedef logic [DESCRIPTOR_BITS:0] descriptor_count_t;
@@ -358,7 +359,7 @@ module dmsn_reassembly
       scan_entry_q <= (scan_entry_q == hole_t'(HOLE_ENTRIES - 1)) ? '0 : scan_entry_q + 1'b1;
       age_valid_q <= entry_valid_q[scan_entry_q] && !entry_releasing_q[scan_entry_q];
       compare_valid_q <= age_valid_q;
-      expired_q <= compare_valid_q && (compare_age_q > regs_config.hold_limit);
+      expired_q <= compare_valid_q && (compare_age_q > stamp_t'(regs_config.hold_limit));
     end
   end
 

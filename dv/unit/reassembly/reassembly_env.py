@@ -54,6 +54,8 @@ class ReassemblyEnv:
         self.in_reset = False
         self.counts = collections.Counter()
         self.released = []
+        self.timeouts = []
+        self.skip_pending = 0
 
     # ---------------------------------------------------------------- setup
 
@@ -116,6 +118,29 @@ class ReassemblyEnv:
             await RisingEdge(self.dut.clk)
         await self.wait_cycles(settle)
 
+    async def skip(self, cycles):
+        """Skip time: move the unit's cycle counter forward at the next falling edge."""
+        assert cycles % self.build.hole_entries == 0, "a skip must keep the age scan's phase"
+        assert self.idle() and not self.model.releasing(), "a skip needs an idle unit"
+        self.skip_pending = cycles
+        while self.skip_pending:
+            await RisingEdge(self.dut.clk)
+
+    def skip_now(self, cycles):
+        """Age the unit and the model as if it had stood idle for the given cycles.
+
+        Only the stamp write and the age subtract read the counter, and the
+        scan pointer returns to its place after a multiple of HOLE_ENTRIES
+        cycles, so the skip is exactly an idle stretch of that length. The
+        caller keeps every held age far below the limit, so the ages already
+        in the scan pipeline expire nothing either way. The counter is taken
+        at the width it has.
+        """
+        counter = self.dut.cycle_q
+        counter.value = (int(counter.value) + cycles) % (1 << len(counter))
+        for entry in self.model.entries.values():
+            entry.created -= cycles
+
     async def drain(self):
         """Wait until every segment has been sent and every held one released."""
         await self.wait_idle()
@@ -132,6 +157,9 @@ class ReassemblyEnv:
             self.cycle += 1
             if self.in_reset:
                 continue
+            if self.skip_pending:
+                self.skip_now(self.skip_pending)
+                self.skip_pending = 0
             self.drive_idle()
             cycle = self.cycle
             self.enable_history[cycle] = self.enable
@@ -188,6 +216,8 @@ class ReassemblyEnv:
                 entry.releasing = True
                 entry.flush = True
                 self.counts["flush_all" if disabled else "timeout"] += 1
+                if not disabled:
+                    self.timeouts.append((entry.flow, age))
             assert dut_releasing == int(entry.releasing), \
                 f"cycle {cycle}: entry {index} releasing {dut_releasing}, model {entry.releasing}"
             if not entry.releasing:

@@ -122,6 +122,49 @@ async def timeout_flush(dut):
 
 
 @cocotb.test()
+async def timeout_at_largest_limits(dut):
+    """HOLD_LIMIT at 0xFFFFFFFF and just below it still flushes within its bounds."""
+    build = build_of(dut)
+    entries = build.hole_entries
+    env = await started(dut, (entries + 1) * (8 * entries + 400))
+    random = env.random
+    largest = (1 << 32) - 1
+
+    # The limits step down from 0xFFFFFFFF over one scan period, so the scan's
+    # visits meet the limit at every offset. Time is skipped to a few scan
+    # periods before the limit, and the model counts the skipped cycles into
+    # the entry's age.
+    for step in range(entries + 1):
+        limit = largest - step
+        env.hold_limit = limit
+        flow = step + 1
+        base, lost, held = run_of(random, flow, random.getrandbits(32), (20, 20, 20))
+        env.send(base)
+        env.send(held)
+        await env.wait_idle()
+        assert [entry.flow for entry in env.model.entries.values()] == [flow]
+        entry = next(iter(env.model.entries.values()))
+        age = env.cycle - entry.created
+        skip = limit - 2 * entries - 16 - age
+        await env.skip(skip - skip % entries)
+
+        for _ in range(4 * entries + 32):
+            if env.timeouts:
+                break
+            await env.wait_cycles(1)
+        assert env.timeouts, f"HOLD_LIMIT {limit:#x}: no timeout flush"
+        (timed_out, delay), = env.timeouts
+        env.timeouts.clear()
+        dut._log.info("HOLD_LIMIT %#x flushed %d cycles after the hold", limit, delay)
+        assert timed_out == flow
+        assert limit + 1 <= delay <= limit + entries + 8, \
+            f"HOLD_LIMIT {limit:#x}: flushed {delay} cycles after the hold"
+        await env.drain()
+        assert released_order(env)[-1] == (flow, held.seq, False)
+    assert env.counts["timeout"] == entries + 1
+
+
+@cocotb.test()
 async def disable_flushes_all(dut):
     """Turning reassembly off flushes every entry, including one made in that cycle."""
     env = await started(dut, 30000)
