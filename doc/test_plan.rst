@@ -196,6 +196,11 @@ Two case-sensitive records whose keys       top_beats_large (nested_classes)    
 differ only in case
 Offset, depth and rule-group mask           compare (random_records, wide_offsets),      --
                                             top_random, top_random_large
+Offset of 0x7FFF or more, never reached by  top_offsets, top_offsets_large,              --
+a start, with and without a depth, and an   top_offsets_layout
+in-range offset with depths up to 0xFFFF,
+at both ends of the largest packet and
+from carried bytes
 Generation window of a record               compare (random_records), top_command        --
                                             (delete_in_flight), top_updates
                                             (every_opcode_under_traffic,

@@ -8,6 +8,24 @@ top_scan_DIR    := dv/top
 top_scan_MODULE := test_scan
 top_scan_FILES  := dv/top/small.f
 
+TESTS += top_offsets
+top_offsets_TOP    := dmsn_top_small
+top_offsets_DIR    := dv/top
+top_offsets_MODULE := test_offsets
+top_offsets_FILES  := dv/top/small.f
+
+TESTS += top_offsets_large
+top_offsets_large_TOP    := dmsn_top_large
+top_offsets_large_DIR    := dv/top
+top_offsets_large_MODULE := test_offsets
+top_offsets_large_FILES  := dv/top/large.f
+
+TESTS += top_offsets_layout
+top_offsets_layout_TOP    := dmsn_top_layout
+top_offsets_layout_DIR    := dv/top
+top_offsets_layout_MODULE := test_offsets
+top_offsets_layout_FILES  := dv/top/layout.f
+
 TESTS += top_errors
 top_errors_TOP    := dmsn_top_small
 top_errors_DIR    := dv/top
