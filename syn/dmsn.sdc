@@ -13,16 +13,19 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Port budgets
 # ----------------------------------------------------------------------------
 # Every port except the clock and reset gets a fifth of the period outside
-# the block as its maximum delay and a small hold margin as its minimum
-set port_delay_max 500
-set port_delay_min 50
-set reset_port [get_ports rst_n]
-set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
+# the block as its maximum delay. An input is taken to change no sooner than
+# the hold margin after the clock edge, and an output must hold that long,
+# so its minimum delay is the negative margin. Units laid out apart then meet
+# each other's hold checks on the nets between them.
+set port_delay_max   500
+set port_hold_margin 50
+set reset_port       [get_ports rst_n]
+set data_inputs      [delete_from_list [all_inputs -no_clocks] $reset_port]
 
-set_input_delay  -max $port_delay_max -clock clk $data_inputs
-set_input_delay  -min $port_delay_min -clock clk $data_inputs
-set_output_delay -max $port_delay_max -clock clk [all_outputs]
-set_output_delay -min $port_delay_min -clock clk [all_outputs]
+set_input_delay  -max $port_delay_max             -clock clk $data_inputs
+set_input_delay  -min $port_hold_margin           -clock clk $data_inputs
+set_output_delay -max $port_delay_max             -clock clk [all_outputs]
+set_output_delay -min [expr {-$port_hold_margin}] -clock clk [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Reset
@@ -41,7 +44,7 @@ if {![info exists ::reset_synchronized]} {
 }
 if {$::reset_synchronized} {
   set_input_delay -max $port_delay_max -clock clk $reset_port
-  set_input_delay -min $port_delay_min -clock clk $reset_port
+  set_input_delay -min $port_hold_margin -clock clk $reset_port
 } else {
   set_false_path -from $reset_port
 }

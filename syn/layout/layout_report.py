@@ -16,6 +16,8 @@ SIGNOFF_LINES = {
     "wiring": re.compile(r"wiring faults (\d+)$"),
     "corner": re.compile(r"corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+) "
                          r"recovery (-?[\d.]+|untimed) removal (-?[\d.]+|untimed)$"),
+    "ports": re.compile(r"ports (\w+) input hold (-?[\d.]+|untimed) "
+                        r"output hold (-?[\d.]+|untimed)$"),
 }
 
 
@@ -26,7 +28,7 @@ class ReportError(Exception):
 def read_signoff(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
-    figures = {"corners": {}, "reset": {}}
+    figures = {"corners": {}, "reset": {}, "ports": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line.strip())
@@ -42,6 +44,9 @@ def read_signoff(path):
             figures["routed"], figures["unrouted"] = int(values[0]), int(values[1])
         elif key == "wiring":
             figures["wiring"] = int(values[0])
+        elif key == "ports":
+            figures["ports"][values[0]] = tuple(None if value == "untimed" else float(value)
+                                                for value in values[1:])
         else:
             figures["corners"][values[0]] = (float(values[1]), float(values[2]))
             figures["reset"][values[0]] = tuple(None if value == "untimed" else float(value)
@@ -52,6 +57,8 @@ def read_signoff(path):
     for corner in CORNERS:
         if corner not in figures["corners"]:
             raise ReportError(f"{path}: no slack line for corner {corner}")
+        if corner not in figures["ports"]:
+            raise ReportError(f"{path}: no port line for corner {corner}")
     return figures
 
 
@@ -91,26 +98,28 @@ def misses(figures):
             found.append(f"setup {corner}")
         if hold < 0:
             found.append(f"hold {corner}")
-    for corner, slacks in figures["reset"].items():
-        for check, slack in zip(("recovery", "removal"), slacks):
-            if slack is None:
-                found.append(f"{check} {corner} untimed")
-            elif slack < 0:
-                found.append(f"{check} {corner}")
+    for key, checks in (("reset", ("recovery", "removal")),
+                        ("ports", ("input hold", "output hold"))):
+        for corner, slacks in figures[key].items():
+            for check, slack in zip(checks, slacks):
+                if slack is None:
+                    found.append(f"{check} {corner} untimed")
+                elif slack < 0:
+                    found.append(f"{check} {corner}")
     if figures["equivalence"]:
         found.append("equivalence")
     return found
 
 
-def print_reset(results):
-    # Recovery and removal of the asynchronous reset pins, also counted in the
-    # setup and hold columns above
-    header = (f"{'Unit':<10} {'WC recovery':>12} {'WC removal':>11} "
-              f"{'BC recovery':>12} {'BC removal':>11}")
+def print_pairs(results, key, names):
+    # Two slacks a corner, also counted in the setup and hold columns above:
+    # recovery and removal of the reset pins, or hold from inputs and to outputs
+    header = (f"{'Unit':<10} {'WC ' + names[0]:>12} {'WC ' + names[1]:>11} "
+              f"{'BC ' + names[0]:>12} {'BC ' + names[1]:>11}")
     print()
     print(header)
     print("-" * len(header))
-    rows = {unit: [figures["reset"][corner][check] for corner in CORNERS for check in (0, 1)]
+    rows = {unit: [figures[key][corner][check] for corner in CORNERS for check in (0, 1)]
             for unit, figures in results.items()}
     timed = [row for row in rows.values() if None not in row]
     if timed:
@@ -162,14 +171,15 @@ def main():
               f"{worst[0]:>9.1f} {worst[1]:>8.1f} {worst[2]:>9.1f} {worst[3]:>8.1f} "
               f"{passed:>3}/{len(results)}")
     if results:
-        print_reset(results)
+        print_pairs(results, "reset", ("recovery", "removal"))
+        print_pairs(results, "ports", ("in hold", "out hold"))
     print("Slack in ps; Open counts unrouted nets and wiring faults.")
 
     if failed:
         print("FAILED: " + ", ".join(failed))
         return 1
-    print("PASSED: every unit routed without DRC, slack and reset timing met at both corners, "
-          "equivalent")
+    print("PASSED: every unit routed without DRC, slack, port hold and reset timing met at both "
+          "corners, equivalent")
     return 0
 
 

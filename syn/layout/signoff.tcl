@@ -72,4 +72,25 @@ foreach corner $::env(CORNERS) {
     $corner $setup $hold {*}$reset]
 }
 
+# ----------------------------------------------------------------------------
+# Hold of the port paths
+# ----------------------------------------------------------------------------
+# Neighbouring units rely on these, because no check spans two units. The
+# paths come one per path group, so the worst is taken over all of them.
+foreach corner $::env(CORNERS) {
+  set ports {}
+  foreach {side pins} [list -from [all_inputs -no_clocks] -to [all_outputs]] {
+    set slacks {}
+    foreach path [find_timing_paths $side $pins -corner $corner -path_delay min] {
+      lappend slacks [get_property $path slack]
+    }
+    if {[llength $slacks]} {
+      lappend ports [format %.1f [tcl::mathfunc::min {*}$slacks]]
+    } else {
+      lappend ports untimed
+    }
+  }
+  puts $report [format "ports %s input hold %s output hold %s" $corner {*}$ports]
+}
+
 close $report
