@@ -4,8 +4,8 @@
 # ============================================================================
 """Print cells, area, macros, flops, slack and worst paths of a synthesis run.
 
-A missing report or figure, and every report line of unknown form, exit with
-status 1.
+A missing report or figure, every report line of unknown form and a missed
+clock in the layout estimate exit with status 1.
 """
 
 import collections
@@ -211,6 +211,11 @@ def summary(folder):
     print_groups("Worst unbuffered endpoints", worst)
     print_groups("Worst unbuffered paths into each unit", units)
 
+    # The summary is printed first so that the failing paths are on record
+    if estimate_slack < 0:
+        raise ReportError(f"build {folder.name}: clock of {period} ps missed, "
+                          f"layout estimate setup slack {estimate_slack:.1f} ps")
+
 
 def main():
     if len(sys.argv) < 2:
@@ -220,6 +225,7 @@ def main():
         try:
             summary(pathlib.Path(name))
         except ReportError as error:
+            sys.stdout.flush()
             print(f"synth_report: {error}", file=sys.stderr)
             status = 1
     sys.exit(status)
