@@ -80,19 +80,19 @@ Mutant table                                    The first mutant run was made be
                                                 was committed, and so were the runs of rows 90
                                                 to 94
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 11 ps in the
-                                                large build and 9 ps in the small build.
+                                                the layout at the slow corner, by 5 ps in the
+                                                large build and 8 ps in the small build.
                                                 Synthesis trades all slack beyond the clock
                                                 for area, so these figures are what area
                                                 recovery leaves and vary by about 10 ps
                                                 between runs of unchanged logic (Damson-DPI
                                                 Results, section Slack Across the Module
-                                                Split). The worst path of the large build runs
-                                                in the collector from the read pointer of its
-                                                hit queue to the count of unread beats, and
-                                                that of the small build in the record cache
-                                                from a read row register of the data store to
-                                                the count of the repair queue. A synthesis of
+                                                Split). Both worst paths run in the record
+                                                cache, in the large build from an s1 lookup
+                                                register of the arbiter to a link of the
+                                                waiting pool, and in the small build from a
+                                                read row register of the data store to the
+                                                count of retired ways. A synthesis of
                                                 the small build before the Bloom array change,
                                                 aimed at 2,400 ps and run outside the make
                                                 targets, met the clock by 136 ps for 0.2% more
@@ -132,15 +132,19 @@ Memory limit                                    Synthesis builds arrays of up to
                                                 4,097 to 8,192 bits that does not use a RAM
                                                 wrapper would also become flops without
                                                 stopping the run
-Layout by unit                                  The layout build synthesizes to 341,647 cells,
+Layout by unit                                  The layout build synthesizes to 341,054 cells,
                                                 so its 14 units are laid out apart and the
                                                 wiring between them and the reset synchronizer
                                                 are not laid out. Each unit's ports are timed
-                                                with the port budgets of the constraints (500
-                                                ps maximum, 50 ps minimum), not with its
-                                                neighbours' paths. The Bloom and history units
-                                                are laid out whole at 73,110 and 109,313 cells
-                                                (``make pnr``)
+                                                with the port budgets of the Interface
+                                                Specification (section Port timing), not with
+                                                its neighbours' paths. The output minimum of
+                                                -50 ps makes each unit hold its outputs as
+                                                long as the input minimum of 50 ps assumes,
+                                                but the skew between the clock trees of two
+                                                units is not counted. The Bloom and history
+                                                units are laid out whole at 73,408 and
+                                                109,313 cells (``make pnr``)
 Reset budget of the units                       A unit's ``rst_n`` is timed as an input
                                                 launched at the ideal clock edge with the data
                                                 port budgets. The synchronizer's own clock

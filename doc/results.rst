@@ -339,16 +339,19 @@ macros.
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 Build  Cells     Area (um2) Flops   fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32 Slack    Make target
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
-large  1,353,658 194,299    190,436 2,393             2,448              0               +11 ps   ``make synth``
-small  513,829   75,389     85,895  1,226             720                0               +9 ps    ``make synth``
-layout 341,647   53,146     89,706  62                0                  0               +21 ps   ``make synth-layout``
+large  1,350,620 194,068    190,503 2,393             2,448              0               +5 ps    ``make synth``
+small  513,876   75,412     85,914  1,226             720                0               +8 ps    ``make synth``
+layout 341,054   53,165     89,713  62                0                  0               +26 ps   ``make synth-layout``
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 
-The target is a slack of at least 0 ps. The worst path of the large build
-runs in the collector, from the read pointer of its hit queue to the count
-of unread beats. The worst path of the small build runs in the record cache,
-from a read row register of the data store to the count of the repair queue.
-``make synth`` took 7 min 31 s for both builds on four threads, beside other
+The target is a slack of at least 0 ps, and the synthesis summary fails
+``make synth`` and ``make synth-layout`` on a negative slack. The worst path
+of the large build runs in the record cache, from an s1 lookup register of
+the arbiter to a link of the waiting pool. The worst path of the small build
+runs in the record cache, from a read row register of the data store to the
+count of retired ways. The worst path of the layout build runs in the
+collector, from the read pointer to the read data of the hit queue's RAM.
+``make synth`` took 3 min 56 s for both builds on four threads, beside other
 runs on the same 8 cores. Policing added 12,500 flops (+7.0%) and 7,650 um2
 of standard cells (+4.1%) to the large build over release 1.5, and 7,780
 flops (+10.0%) and 4,610 um2 (+6.5%) to the small build. The growth is the
@@ -366,8 +369,8 @@ Formal Verification, section Split Equivalence), and synthesis flattens
 every build. The worst slack still fell from +87 to +9 ps in the large build
 and from +11 to +2 ps in the small build. The table gives the worst path of
 each build before the split, after it, and on the final sources, which add
-one change in the Bloom array to the split (section Bloom Array Parity
-Pick).
+to the split one change in the Bloom array (section Bloom Array Parity Pick)
+and the final forms of the comparator and the reassembly buffer.
 
 ============ ===== ====== ========= ======= =============================================== ==============
 Sources      Build Slack  Cells     Flops   Worst path                                      Make target
@@ -376,8 +379,8 @@ Before split large +87 ps 1,358,897 190,436 Collector, read pointer to a policin
 Before split small +11 ps 514,523   85,901  Collector, read pointer to the hit queue's RAM  ``make synth``
 After split  large +9 ps  1,354,170 190,436 Record cache, s1 lookup to a waiting pool link  ``make synth``
 After split  small +2 ps  514,162   85,895  Bloom array, stage 3 valid to the parity event  ``make synth``
-Final        large +11 ps 1,353,658 190,436 Collector, read pointer to the unread count     ``make synth``
-Final        small +9 ps  513,829   85,895  Record cache, data read row to the repair count ``make synth``
+Final        large +5 ps  1,350,620 190,503 Record cache, s1 lookup to a waiting pool link  ``make synth``
+Final        small +8 ps  513,876   85,914  Record cache, read row to the retired-way count ``make synth``
 ============ ===== ====== ========= ======= =============================================== ==============
 
 The fall is a variation of the synthesis heuristics, which any change of
@@ -451,34 +454,39 @@ laid out from the same layout settings (``syn/layout/config.mk``) and the
 same constraints as synthesis (``syn/dmsn.sdc``). A unit's ``rst_n`` carries
 the synchronized reset and is timed as a synchronous input, so reset
 recovery and removal are checked in every unit from clock tree synthesis on.
-The table gives the figures of every unit together. All 15 units were laid
-out by one ``make pnr`` call on the formatted sources, and the four units
-whose sources changed after it (Bloom array, record cache, command engine
-and tracker) were laid out again on the final sources in the same build
-folder, with the synthesis and gate-level checks of the whole layout build,
-by ``make pnr LAYOUT_UNITS="command tracker cache"`` and ``make
-pnr-bloom``. ``make pnr-report`` then gave the figures of all 15.
+The ports are timed against the port budgets of Damson-DPI Interface
+Specification, section Port timing. Its minimum output delay of -50 ps
+requires each unit to hold its outputs for the 50 ps after the edge on
+which the inputs of its neighbours rely. One ``make pnr`` call in a clean
+clone of the final sources ran the synthesis and gate-level checks of the
+whole layout build, laid out all 15 units and gave the figures of all 15.
+The table gives the figures of every unit together.
 
 ======================================== ================== ========================== ====================================
 Figure                                   Target             Measured                   Make target
 ======================================== ================== ========================== ====================================
-Standard cells                           none set           465,766                    ``make pnr``
+Standard cells                           none set           466,527                    ``make pnr``
 Macros                                   none set           62                         ``make pnr``
-Area with macros                         none set           78,902 um2                 ``make pnr``
-Nets routed                              every net          479,276                    ``make pnr``
+Area with macros                         none set           78,943 um2                 ``make pnr``
+Nets routed                              every net          480,036                    ``make pnr``
 Nets left open                           0                  0                          ``make pnr``
 Router DRC violations                    0                  0                          ``make pnr``
 Worst setup slack at 400 MHz, WC / BC    >= 0               285.5 / 905.7 ps           ``make pnr``
-Worst hold slack, WC / BC                >= 0               17.4 / 12.5 ps             ``make pnr``
+Worst hold slack, WC / BC                >= 0               17.4 / 10.9 ps             ``make pnr``
+Worst hold slack from an input, WC / BC  >= 0               17.4 / 22.2 ps             ``make pnr``
+Worst hold slack to an output, WC / BC   >= 0               62.6 / 30.8 ps             ``make pnr``
 Worst reset recovery slack, WC / BC      >= 0               906.6 / 1485.2 ps          ``make pnr``
 Worst reset removal slack, WC / BC       >= 0               28.7 / 25.9 ps             ``make pnr``
 Routed units proved equal to their RTL   every unit, exit 0 15 of 15                   ``make pnr``
 ======================================== ================== ========================== ====================================
 
 The worst setup slack lies in the collector at WC and in ingress at BC. The
-call of all 15 units took 31 minutes with three cores a unit, and the second
-call of three units 9 minutes, both beside simulations on the same 8 cores.
-The table gives the figures of each unit (``make pnr``, slack in ps).
+worst hold slack lies in the AXI read port at WC and in the reassembly
+buffer at BC. The hold slack to an output is lowest where an input reaches
+an output through logic alone, in the comparator, ingress and the tracker.
+The call took 28 min with four cores a unit (``LAYOUT_CORES=4
+SYNTH_THREADS=3``), beside a ``make ci`` run on the same 8 cores. The table
+gives the figures of each unit (``make pnr-report``, slack in ps).
 
 =========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
 Unit        Cells   Macros Area um2  Routed  Open DRC WC setup WC hold BC setup BC hold Equiv
@@ -488,11 +496,11 @@ axi_read      3,322      0     334.2   3,761    0   0    954.1    17.4   1347.3 
 axi_read1     3,124      0     319.6   3,485    0   0    975.0    19.9   1420.6    26.9 pass
 hash         12,098      0   1,580.2  12,808    0   0   1623.6    25.8   1830.4    23.0 pass
 collector    21,194      0   3,002.9  21,483    0   0    285.5    40.6   1192.6    25.9 pass
-reassembly   15,301     16   5,800.5  16,071    0   0    697.1    63.1   1554.8    12.5 pass
+reassembly   15,893     16   5,848.3  16,662    0   0    688.2    56.8   1575.9    10.9 pass
 regs         50,337      0   8,397.9  51,559    0   0    890.7    69.1   1556.5    30.5 pass
 command      20,525      0   2,696.8  21,482    0   0    863.0    48.8   1220.3    33.0 pass
-ingress      22,294      8   4,757.1  23,800    0   0    317.3    55.8    905.7    13.8 pass
-compare      24,913      0   3,214.2  27,043    0   0   1251.3    23.0   1390.3    24.1 pass
+ingress      22,293      8   4,757.1  23,799    0   0    317.3    55.8    905.7    14.4 pass
+compare      25,083      0   3,206.6  27,213    0   0   1187.0    39.6   1391.8    22.2 pass
 release      20,935      0   3,011.7  21,302    0   0   1330.2    49.1   1668.5    25.4 pass
 tracker      28,628      4   4,729.2  29,208    0   0    871.7    60.4   1405.0    28.5 pass
 cache        59,333     26  14,167.6  61,552    0   0    782.3    43.9   1267.5    23.3 pass
@@ -500,14 +508,15 @@ bloom        73,408      0  10,179.2  74,200    0   0   1045.9    46.1   1337.6 
 history     109,313      8  16,591.8 110,350    0   0    808.2    35.9   1470.8    28.2 pass
 =========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
 
-In the second call the gate-level checks ran on the synthesized netlist of
-the final whole layout build. The table gives their results.
+The gate-level checks ran on the netlist of the whole layout build that
+``make synth-layout`` wrote from the final sources, within the same
+``make pnr`` call. The table gives their results.
 
 ======================================== ================== ========================== ====================================
 Gate-level check                         Target             Measured                   Make target
 ======================================== ================== ========================== ====================================
-Directed scan, reports checked           pass               pass                       ``make gate`` (run by ``make pnr``)
-Control outputs known after reset from X every one          every one in each of the   ``make gate`` (run by ``make pnr``)
+Directed scan, reports checked           pass               pass                       ``make gate``
+Control outputs known after reset from X every one          every one in each of the   ``make gate``
                                                             200 cycles after reset
 ======================================== ================== ========================== ====================================
 
