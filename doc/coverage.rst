@@ -264,10 +264,10 @@ Cover points are never excluded.
 Measured Figures
 ================
 
-The figures below were measured by ``make coverage`` on the final sources in
-a clean clone on 8 cores, on the models that a ``make ci`` run in the same
-clone had built. All registered tests were run on Verilator from a random
-start in 145 runs, which passed 742 cases with none failed.
+The figures below were measured by the coverage step of ``make ci``, run
+through ``.ci/run`` with an empty HOME in a clean clone of the final sources
+on 8 cores, beside a layout run. All registered tests were run on Verilator
+from a random start in 148 runs, which passed 758 cases with none failed.
 ``dv/known_failing.txt`` names none.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
@@ -300,16 +300,17 @@ in the figures rather than excluded. The exclusions removed 16 points: 10 in
 ``dmsn_collector.sv``, 1 in ``dmsn_tracker_entries.sv`` and 1 in
 ``dmsn_bloom_scrub.sv``.
 
-The coverage run took 1,623 s and spent 12,695 s of CPU time on its test
-runs, so on 8 cores it is bound by the total CPU time. The table gives the
-longest runs by CPU time.
+The coverage run took 2,015 s beside a layout run of four cores and spent
+12,463 s of CPU time on its test runs and 1,234 s on its model builds, so
+on 8 cores it is bound by the total CPU time. The table gives the longest
+runs by CPU time.
 
 ==================================================== ====== =======
 Run                                                  CPU s  Wall s
 ==================================================== ====== =======
-``top_parity_figures_large.filter_scrub_full_load``     326     327
-``top_reassembly_random_large.reordered_traffic``       284     284
-``top_parity_figures.filter_scrub_full_load``           239     240
+``top_parity_figures_large.filter_scrub_full_load``     312     348
+``top_reassembly_random_large.reordered_traffic``       286     323
+``top_attack_large.collision_attack``                   224     258
 ==================================================== ====== =======
 
 Each of these is one case with one seed and is not split. On 2 cores the

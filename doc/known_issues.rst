@@ -244,12 +244,13 @@ Continuous integration time                     Every run of more than about 5 C
                                                 is split into parts by case or by a group of
                                                 five seeds, and the top-level environment
                                                 writes the input valid only when it changes.
-                                                The longest run now takes 326 s of CPU, and
-                                                the final coverage run 1,623 s on 8 cores with
-                                                its models built, after lint, elaboration,
-                                                mutants and formal in about 6.5 minutes. The
-                                                run is bound by its total CPU time (12,695 s
-                                                of tests and about 1,500 s of model builds),
+                                                The longest run now takes 312 s of CPU, and
+                                                the coverage step of the final ``make ci``
+                                                2,015 s on 8 cores shared with a layout run,
+                                                after lint, elaboration, mutants and formal
+                                                in about 5 minutes. The run is bound by its
+                                                total CPU time (12,463 s of tests and 1,234 s
+                                                of model builds),
                                                 so ``make ci`` stays above the half-hour aim
                                                 by some minutes, and on a 2-core machine it
                                                 would take about two hours, at the limit of

@@ -388,6 +388,18 @@ revision 37025a0 of the formatted sources with the new digests, beside other
 runs on the same 8 cores. It took 17 min 33 s and ended with ``97 passed, 0
 failed``: 80 killed, 15 counted as proved and 2 waived.
 
+The comparator's offset compare and the reassembly buffer's age width were
+then changed. No row's text changed. The lines of rows 20 and 21 moved in
+``dmsn_compare.sv`` and those of rows 45, 47, 48 and 110 in
+``dmsn_reassembly.sv``. Row 45's text stands twice in that file, and the
+copy nearest its recorded line is still its own, so it is pinned to the
+second copy to keep it there. Rows 20, 21, 45 and 110 were run alone and
+killed, and the proofs of rows 47 and 48, which read the reassembly source,
+were run again and pass, with their digests updated. ``make mutants``
+within ``make ci`` in a clean clone of these sources, with ``JOBS=4``
+beside formal, then ended with ``97 passed, 0 failed``: 80 killed, 15
+counted as proved with their digests matching and 2 waived.
+
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
 2 waived.

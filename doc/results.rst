@@ -637,25 +637,22 @@ largest.
 Continuous Integration Time
 ===========================
 
-``make ci`` was run in a clean clone on 8 cores, beside one simulation. Lint
-and elaboration, mutants (97 passed, 0 failed) and formal passed in 6 min 40
-s, and coverage then failed on one run (``hash_large``), because the
-testbench wrote the clock at once on Verilator. The clock is deposited again
-on the final sources, and ``make coverage`` was run again in the same clone,
-on the models that the first run had built. It passed in 1,623 s. No whole
-``make ci`` was run on the final sources. The table gives the stage times.
+``make ci`` was run through ``.ci/run`` with an empty HOME in a clean clone
+of the final sources on 8 cores, beside one ``make pnr`` call of four
+cores. It passed in 38 min 32 s. Lint and elaboration, mutants (97 passed, 0
+failed) and formal took about 5 minutes, and coverage passed all 758 cases of
+its 148 runs. The table gives the stage times.
 
 ============================== ============== ================
 Stage                          Time           Make target
 ============================== ============== ================
 Lint and elaboration           about 1 min    ``make ci``
-Mutants and formal             about 5.5 min  ``make ci``
-Coverage, first run, built     1,583 s        ``make ci``
-Coverage, final sources        1,623 s        ``make coverage``
+Mutants and formal             about 4 min    ``make ci``
+Coverage, models built         2,015 s        ``make ci``
 ============================== ============== ================
 
-The final coverage run spent 12,695 s of CPU time on 145 test runs. Its
-longest run, ``top_parity_figures_large.filter_scrub_full_load``, took 326 s
-of CPU, and no other run took over 300 s. The model builds of the first run
-took 1,484 s of CPU. Damson-DPI Known Issues, section Weaknesses, gives the
-reasons that the aim is missed.
+The coverage step spent 12,463 s of CPU time on its test runs and 1,234 s on
+its model builds. Its longest run,
+``top_parity_figures_large.filter_scrub_full_load``, took 312 s of CPU, and no
+other run took over 300 s. Damson-DPI Known Issues, section Weaknesses, gives
+the reasons that the aim is missed.

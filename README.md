@@ -70,9 +70,9 @@ unit by unit at 400 MHz, at the slow (WC) and fast (BC) corners of ASAP7.
 The test command is `make ci`, which continuous integration runs through
 `.ci/run`. Its coverage step runs every registered test once on Verilator
 and judges each result as `make test` does. Python packages are listed in
-`dv/requirements.txt`. Its coverage step passed on the final sources in
-27 minutes on 8 cores, after about 7 minutes of lint, mutants and formal,
-against an aim of half an hour.
+`dv/requirements.txt`. On the final sources it passed in a clean clone in
+39 minutes on 8 cores shared with a layout run, 5 minutes of lint, mutants
+and formal and 34 of coverage, against an aim of half an hour.
 
 | Target           | What it does                                                                |
 |------------------|-----------------------------------------------------------------------------|
