@@ -360,15 +360,16 @@ family bit and a holds-bits flag per physical filter (``bloom_family``,
 the family it used per class (``hash_bloom_family``) to the Bloom array's
 probe checker.
 
-A key write is decided in one cycle. The register block refuses it when
-its bank is in use, which it derives from the family and holds-bits flags
-and from ``command_regs_key_claim``. The engine raises a claim from the
-cycle it takes an ADD or INSERT until it completes, for the banks that the
-descriptor sets bits with, so a descriptor taken in the cycle of the write
-is counted. An accepted write pulses ``regs_command_key_flush`` one cycle
-later, and in that cycle the engine takes no descriptor, drops its prefetch
-buffer, hash pipeline and ring reads in flight, and fetches again from the
-descriptor after the one in execution.
+A key write is decided in one cycle. The register block refuses it when its
+bank is in use, which it derives from the family and holds-bits flags and
+from ``command_regs_key_claim``. The engine raises a claim from the cycle
+it takes an ADD or INSERT until it completes or fails, for the banks that
+the descriptor sets bits with, or would if it passed its checks, so a
+descriptor taken in the cycle of the write is counted. An accepted write
+pulses ``regs_command_key_flush`` one cycle later, and in that cycle the
+engine takes no descriptor, drops its prefetch buffer, hash pipeline and
+ring reads in flight, and fetches again from the descriptor after the one
+in execution.
 
 Reassembly buffer
 -----------------

@@ -113,8 +113,8 @@ DR-19  The engine hashes descriptors at fetch.      serious  The prefetch hashes
        were prefetched while the spare was still             writes. Every accepted key write flushes the   (key_flush_refetch,
        family A, or before the host rewrote bank B           prefetch, so the descriptors behind it are     key_claims), ``make model``
        with the engine paused, so their bits were            fetched and hashed again. A bank is also in    (key rotation and its
-       set with the wrong family or key and k1 was           use while a descriptor that sets bits with it  switches)
-       missed after SWAP                                     executes
+       set with the wrong family or key and k1 was           use while a descriptor that sets bits with it, switches)
+       missed after SWAP                                     or would if it passed its checks, executes
 DR-20  Payload that repeats a loaded class key      serious  The claim is limited to chosen collisions.     top_attack_large
        (zeros against a key of six zero bytes)               The suffix-replay rate is measured and         collision_attack and
        hits that filter truly under every key, one           listed as a weakness                           suffix_replay
@@ -126,9 +126,9 @@ DR-21  An ADD right after a REBUILD waited for the  serious  A retired filter is
        65 engine cycles against 32                           during a clear, and REBUILD completes only     command checker assertion
                                                              when the spare is empty                        that no set waits
 DR-22  After reset every filter is family A, so     serious  A bank is in use only while a filter of its    top_keys key_a_after_reset
-       bank A counted as in use and could not be             family holds bits, so both banks are free
-       keyed, and every load ran on the public               after reset
-       hash until each class was rebuilt
+       bank A counted as in use and could not be             family holds bits or the engine executes an
+       keyed, and every load ran on the public               ADD or INSERT for it, so both banks are free
+       hash until each class was rebuilt                     after reset
 DR-23  The budget counted keyed products for one    serious  Both families are budgeted. The hash unit      ``make synth`` of both
        family only and doubled the Bloom                     selects the family per class before its        builds, top_figures and
        crossbar's input width without a stage                output register, so the crossbar keeps its     top_figures_large

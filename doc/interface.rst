@@ -614,9 +614,11 @@ it holds no bits, so the bits of a filter are always set with the family that
 probes them.
 
 A bank is in use while a filter of its family holds bits, or while the engine
-executes an ADD or INSERT that sets bits in a filter of its family (from the
-cycle the descriptor is taken from the prefetch buffer until it completes).
-Right after reset neither bank is in use.
+executes an ADD or INSERT that sets bits in a filter of its family, or would
+if it passed its checks (from the cycle the descriptor is taken from the
+prefetch buffer until it completes or fails). Which banks a descriptor with
+a class not in the build puts in use is free. Right after reset neither bank
+is in use.
 
 Signature Table
 ===============
@@ -1205,9 +1207,9 @@ SWAP and a packet boundary          A packet whose first beat is accepted after 
                                     old one.
 Key write and a descriptor in       A descriptor taken for execution before the write keeps
 execution or prefetch               its hashes. If it sets bits in a filter of the written
-                                    bank, the bank is in use and the write is refused.
-                                    Every descriptor behind it is fetched and hashed again
-                                    after an accepted write.
+                                    bank, or would if it passed its checks, the bank is in
+                                    use and the write is refused. Every descriptor behind
+                                    it is fetched and hashed again after an accepted write.
 Key write and REBUILD in one cycle  The spare holds no bits when REBUILD gives it a family,
                                     so the bank is not put in use and the write is
                                     accepted. The INSERTs after the REBUILD are hashed

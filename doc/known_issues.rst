@@ -560,19 +560,6 @@ Latency margin with policing on                 The latency sweeps with every gr
                                                 test-top_police_latency_stream_large``, ``make
                                                 test-top_police_figures``, latency_seeds
                                                 cases)
-Key bank claimed before the checks              The command engine claims the key bank of an
-                                                ADD or INSERT from the cycle it is taken until
-                                                its checks end, before it is known whether the
-                                                descriptor fails. A key write to that bank in
-                                                those few cycles returns SLVERR even when the
-                                                descriptor then fails (a class above the
-                                                build's, or GENERATION) and sets no bits,
-                                                where the Interface Specification (section
-                                                Where Requests Meet, key write and a
-                                                descriptor in execution) accepts it. Found by
-                                                reading the command engine, and no test shows
-                                                it. The host sees a refused write and can
-                                                retry it
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided

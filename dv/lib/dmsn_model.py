@@ -773,7 +773,7 @@ def key_write_accepted(table, bank):
 
     The prediction holds only with the engine idle (ring empty) and no clear
     running, because the block also counts a bank in use while an ADD or INSERT
-    sets bits with its family, and a retired filter holds bits until its
-    background clear ends.
+    that sets bits with its family, or would if it passed its checks, executes,
+    and a retired filter holds bits until its background clear ends.
     """
     return not table.bank_in_use(bank)

@@ -502,7 +502,8 @@ class Table:
         """A filter of the bank's family holds bits.
 
         The block also counts a bank in use while an ADD or INSERT that sets
-        bits with its family executes, which the host view cannot see.
+        bits with its family, or would if it passed its checks, executes, which
+        the host view cannot see.
         """
         return any(self.holds[p] and self.family[p] == bank for p in range(self.build.filters))
 

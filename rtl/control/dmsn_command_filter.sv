@@ -48,7 +48,7 @@ module dmsn_command_filter
   } sequence_state_e;
 
   // ==========================================================================
-  // Banks a descriptor sets bits with
+  // Banks a descriptor would set bits with
   // ==========================================================================
 
   function automatic bank_flags_t banks_written(input logic [7:0] opcode, input class_t class_index,
