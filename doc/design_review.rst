@@ -96,7 +96,7 @@ DR-18  Continuous one-beat packets with no          serious  The input withholds
 The plan left the exact report packing, the handling of input protocol faults
 and the timing of register writes against packets in flight to the
 specification, which now states them (Interface Specification, sections 3,
-5 and 13).
+5, 11 and 13).
 
 Hash-Seed Rotation
 ==================
@@ -336,11 +336,12 @@ DR-47  A packet with a level of 0.5 met an ADD      serious  Policing decides wh
        under traffic. Whether the new key's bits             matches. Unflagged reports stay exact and a    (add_under_traffic,
        reached the filter before or after its beat           flagged report lists true matches only,        writes_under_traffic)
        decided whether a later true occurrence was           exactly those of its kept hits while no update
-       kept, and the group's level then differed             or register write meets the traffic. Register
-       for later packets. Key changes, SWAP and              writes apply to packets whose first beat is
-       register writes under traffic did the same            accepted two or more cycles after the write.
-                                                             Holding an ADD's bits until its commit was not
-                                                             taken, because only flagged reports can differ
+       kept, and the group's level then differed             or register write meets the traffic. CTRL and
+       for later packets. Key changes, SWAP and              policing writes apply to packets whose first
+       register writes under traffic did the same            beat is accepted two or more cycles after the
+                                                             write. Holding an ADD's bits until its commit
+                                                             was not taken, because only flagged reports
+                                                             can differ
 DR-48  A literal loaded under 16 signature IDs      serious  The bound is in candidates. The specification  top_police_figures (replay,
        fills 16 slots with one fingerprint, so a             states the verifier's cost per candidate and   replay_sixteen_ids),
        kept candidate costs 8 lane cycles, and a             the signature set for which the policed line-  top_police_figures_large,

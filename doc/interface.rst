@@ -420,7 +420,10 @@ Ahead by more than HOLD_WINDOW  Scanned as with reassembly off when the flow
                                 holds nothing, joining a flush otherwise.
 HOLD_LIMIT                      The flush of the entry is decided between
                                 HOLD_LIMIT + 1 and HOLD_LIMIT + HOLE_ENTRIES + 8
-                                cycles after the hold decision that created it.
+                                cycles after the hold decision that created it,
+                                or within HOLE_ENTRIES + 8 cycles after accepting
+                                a write that lowers HOLD_LIMIT below the cycles
+                                already passed.
 Reassembly turned off           Every entry is flushed. Later segments are
                                 classed as with reassembly off.
 Reset                           Every held segment is discarded.
@@ -1222,11 +1225,18 @@ initialization sweep                in force when the sweep ends.
 Hold decision and a timeout flush   The segment leaves in the flush, after the flow's
 of one flow                         other held segments. Whether it counts in
                                     HELD_SEGMENTS as well as FLUSHED_SEGMENTS is free.
-CTRL write and segments in flight   A write to REASSEMBLY, HOLD_WINDOW or HOLD_LIMIT
-                                    applies to segments whose first beat is accepted
-                                    after it takes effect. A segment in flight at the
-                                    write that turns reassembly off is either scanned
-                                    as with reassembly off or held and flushed at
+Reassembly register write and       A write to REASSEMBLY applies as any CTRL write does
+segments in flight                  (section Registers). A write to HOLD_WINDOW applies to
+                                    segments whose first beat is accepted one cycle before
+                                    the write is accepted or later, and to none accepted
+                                    earlier. A released segment is classed again with the
+                                    HOLD_WINDOW in force when its first beat enters the
+                                    scanner. A write to HOLD_LIMIT applies to segments whose
+                                    first beat is accepted after the write is accepted, and
+                                    to the hole entries already held. A segment in flight at
+                                    the write that turns reassembly off is classed with
+                                    reassembly on or off. If it would be held, it is either
+                                    scanned as with reassembly off or held and flushed at
                                     once, which differ only in the held flag and the
                                     counters.
 Release and a CTRL write            A release in progress finishes. Turning

@@ -69,8 +69,8 @@ module dmsn_regs_reassembly_checker
       {regs_config.reassembly_enable, regs_config.hold_window, regs_config.hold_limit}
   ));
 
-  // The enable changes at the edge that ends the write's acceptance cycle, the
-  // same edge that raises the response
+  // The enable changes at the edge after the write fires, the same edge that
+  // raises the response
   reassembly_enable_follows_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_write |=> s_axil_bvalid && (regs_config.reassembly_enable == $past(
