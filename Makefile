@@ -105,7 +105,7 @@ COVERAGE_FIRST ?= top_reassembly_random_large.reordered_traffic top_attack_large
                   top_channel_figures_large.fill_rate_both_channels \
                   top_police_figures.latency_seeds_11_to_15 top_channel_figures_large \
                   top_police_figures.latency_seeds_1_to_5 top_police_figures.latency_seeds_16_to_20 \
-                  top_parity_random_large.random_flip_resets \
+                  top_reassembly_switch_large top_parity_random_large.random_flip_resets \
                   top_parity_figures_large.filter_scrub_full_load top_parity \
                   top_reassembly_random_large top_parity_figures.filter_scrub_full_load \
                   top_parity_random top_parity_figures_large.line_rate_scrub \

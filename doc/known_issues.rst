@@ -12,7 +12,35 @@ make target that measured it, and named in ``dv/known_failing.txt`` so that
 ``make test`` and ``make coverage`` report it without failing. The table
 lists them.
 
-No registered test case fails, so ``dv/known_failing.txt`` names none.
+=============================================== ==============================================
+Test case                                       Detail
+=============================================== ==============================================
+test_reassembly_switch.on_around_segments       In the large build, CTRL.REASSEMBLY set at
+offset=-1, 0 and 1, second=append and           edge W while a one-beat segment of a flow
+apart, and the assertions of                    ahead of its expected sequence (held when
+top_reassembly_switch_large                     classed with reassembly on) is taken at W - 1,
+                                                W or W + 1, and a second one-beat segment of
+                                                the flow two edges later, gives the flow two
+                                                hole entries. The block spaces a flow's
+                                                segments by the reassembly enable of the cycle
+                                                in which the first is taken, but classes the
+                                                segment with the enable of two cycles later,
+                                                so the second segment misses the entry that
+                                                the first is creating. The reassembly checker
+                                                assertion one_entry_per_flow fails,
+                                                REASSEMBLY_STATUS shows two entries, and after
+                                                the fill the contiguous case releases nothing
+                                                until the timeout flush while the other case
+                                                reports the segments with other gap and held
+                                                flags, in another order and with other counts.
+                                                The small build spaces segments wider and
+                                                passes every case. The test switches its model
+                                                on from edge W - 1, where the block starts to
+                                                class with reassembly on. Found by reading the
+                                                ingress and confirmed by this test, and no RTL
+                                                change was tried for it in this release
+                                                (``make test-top_reassembly_switch_large``)
+=============================================== ==============================================
 
 Weaknesses
 ==========

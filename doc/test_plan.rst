@@ -462,6 +462,11 @@ Reassembly turned off under traffic and in  top_reassembly (off_with_segments_he
 the cycle of a hold decision, counters and  top_reassembly_limits (off_under_traffic,    ``cover_ingress_off_join``,
 faults taken at the port, latency from      off_at_hold_decision, released_latency),     ``reassembly_turned_off``
 scanner entry (DR-30)                       reassembly (disable_flushes_all)
+Reassembly turned on under traffic, a       top_reassembly_switch,                       --
+one-beat held segment taken from three      top_reassembly_switch_large
+cycles before to two after the write and a  (on_around_segments)
+second of its flow right behind it (fails
+in the large build, Known Issues)
 Second hole in one flow, window limit       top_reassembly (second_hole_and_window)      ``cover_ingress_refuse_join``
 Hole-entry exhaustion                       top_reassembly (hole_entries_exhausted),     ``cover_reassembly_entries_exhausted``,
                                             top_reassembly_limits                        ``cover_ingress_refused_no_entry``

@@ -368,3 +368,15 @@ top_police_latency_stream_large_MODULE := test_police_latency_stream_large
 top_police_latency_stream_large_FILES  := dv/top/large.f
 top_police_latency_stream_large_PARTS  := latency_seeds_1_to_5 latency_seeds_6_to_10 \
                                           latency_seeds_11_to_15
+
+TESTS += top_reassembly_switch
+top_reassembly_switch_TOP    := dmsn_top_small
+top_reassembly_switch_DIR    := dv/top
+top_reassembly_switch_MODULE := test_reassembly_switch
+top_reassembly_switch_FILES  := dv/top/small.f
+
+TESTS += top_reassembly_switch_large
+top_reassembly_switch_large_TOP    := dmsn_top_large
+top_reassembly_switch_large_DIR    := dv/top
+top_reassembly_switch_large_MODULE := test_reassembly_switch
+top_reassembly_switch_large_FILES  := dv/top/large.f
