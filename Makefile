@@ -97,7 +97,8 @@ COVERAGE_TIMEOUT ?= 3600
 # Tests and parts by their measured CPU times, longest first, are started
 # ahead of the others. A test's name stands for those of its parts that are
 # not named before it.
-COVERAGE_FIRST ?= top_reassembly_random_large.reordered_traffic top_attack_large.collision_attack \
+COVERAGE_FIRST ?= top_reassembly_random_large.reordered_traffic top_reassembly_switch_large \
+                  top_attack_large.collision_attack \
                   top_reassembly_limits top_reassembly_figures_large top_pressure_large top_figures \
                   top_reassembly_random.reordered_traffic top_random_large \
                   top_channel_figures_large.fill_rate_one_channel \
@@ -105,7 +106,7 @@ COVERAGE_FIRST ?= top_reassembly_random_large.reordered_traffic top_attack_large
                   top_channel_figures_large.fill_rate_both_channels \
                   top_police_figures.latency_seeds_11_to_15 top_channel_figures_large \
                   top_police_figures.latency_seeds_1_to_5 top_police_figures.latency_seeds_16_to_20 \
-                  top_reassembly_switch_large top_parity_random_large.random_flip_resets \
+                  top_parity_random_large.random_flip_resets \
                   top_parity_figures_large.filter_scrub_full_load top_parity \
                   top_reassembly_random_large top_parity_figures.filter_scrub_full_load \
                   top_parity_random top_parity_figures_large.line_rate_scrub \
