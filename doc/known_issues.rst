@@ -268,20 +268,21 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 test that preloads and then rotates must first
                                                 set one bit of each filter through the ring
                                                 (``make test-top_attack_large``)
-Continuous integration time                     Every run of more than about 5 CPU-minutes
-                                                is split into parts by case or by a group of
-                                                five seeds, and the top-level environment
-                                                writes the input valid only when it changes.
-                                                The longest run now takes 312 s of CPU, and
-                                                the coverage step of the final ``make ci``
-                                                2,015 s on 8 cores shared with a layout run,
-                                                after lint, elaboration, mutants and formal
-                                                in about 5 minutes. The run is bound by its
-                                                total CPU time (12,463 s of tests and 1,234 s
-                                                of model builds),
-                                                so ``make ci`` stays above the half-hour aim
-                                                by some minutes, and on a 2-core machine it
-                                                would take about two hours, at the limit of
+Continuous integration time                     Every run of more than about 5 CPU-minutes is
+                                                split into parts by case or by a group of five
+                                                seeds, and the top-level environment writes
+                                                the input valid only when it changes. The
+                                                longest run took 425 s of CPU in the final
+                                                ``make ci`` and the coverage step 2,250 s on 8
+                                                cores, after lint, elaboration, mutants and
+                                                formal in about 8 minutes (307 s, 1,813 s and
+                                                5 minutes in a run one commit earlier, when
+                                                the machine ran faster). The run is bound by
+                                                its total CPU time (15,733 s of tests and
+                                                1,629 s of model builds), so ``make ci`` stays
+                                                above the half-hour aim by 5 to 16 minutes,
+                                                and on a 2-core machine it would take two to
+                                                two and a half hours, at the limit of
                                                 continuous integration (``make ci``,
                                                 Damson-DPI Results, section Continuous
                                                 Integration Time)

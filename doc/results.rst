@@ -638,21 +638,27 @@ Continuous Integration Time
 ===========================
 
 ``make ci`` was run through ``.ci/run`` with an empty HOME in a clean clone
-of the final sources on 8 cores, beside one ``make pnr`` call of four
-cores. It passed in 38 min 32 s. Lint and elaboration, mutants (97 passed, 0
-failed) and formal took about 5 minutes, and coverage passed all 758 cases of
-its 148 runs. The table gives the stage times.
+of the final sources on 8 cores, with no other job of the project running.
+It passed in 45 min 43 s. Lint and elaboration, mutants (97 passed, 0
+failed) and formal took about 8 minutes, and coverage passed 776 cases in
+its 150 runs, with the seven listed known failures of
+``top_reassembly_switch_large``. The table gives the stage times.
 
 ============================== ============== ================
 Stage                          Time           Make target
 ============================== ============== ================
-Lint and elaboration           about 1 min    ``make ci``
-Mutants and formal             about 4 min    ``make ci``
-Coverage, models built         2,015 s        ``make ci``
+Lint, elab, mutants, formal    about 8 min    ``make ci``
+Coverage, models built         2,250 s        ``make ci``
 ============================== ============== ================
 
-The coverage step spent 12,463 s of CPU time on its test runs and 1,234 s on
+The coverage step spent 15,733 s of CPU time on its test runs and 1,629 s on
 its model builds. Its longest run,
-``top_parity_figures_large.filter_scrub_full_load``, took 312 s of CPU, and no
-other run took over 300 s. Damson-DPI Known Issues, section Weaknesses, gives
-the reasons that the aim is missed.
+``top_parity_figures_large.filter_scrub_full_load``, took 425 s of CPU, and
+three others took over 300 s (``top_reassembly_random_large.reordered_traffic``,
+``top_reassembly_switch_large`` and
+``top_parity_figures.filter_scrub_full_load``). The same run one commit
+earlier, which differed only in the order in which coverage starts its runs,
+passed in 35 min 18 s with 12,696 s of test CPU time and a longest run of
+307 s, so the machine's speed varied by about a quarter between the two.
+Damson-DPI Known Issues, section Weaknesses, gives the reasons that the aim
+is missed.

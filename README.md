@@ -71,8 +71,10 @@ The test command is `make ci`, which continuous integration runs through
 `.ci/run`. Its coverage step runs every registered test once on Verilator
 and judges each result as `make test` does. Python packages are listed in
 `dv/requirements.txt`. On the final sources it passed in a clean clone in
-39 minutes on 8 cores shared with a layout run, 5 minutes of lint, mutants
-and formal and 34 of coverage, against an aim of half an hour.
+46 minutes on 8 cores, 8 minutes of lint, mutants and formal and 38 of
+coverage, against an aim of half an hour (35 minutes one commit earlier,
+when the machine ran faster). One test,
+`top_reassembly_switch_large`, fails as a listed known issue.
 
 | Target           | What it does                                                                |
 |------------------|-----------------------------------------------------------------------------|
