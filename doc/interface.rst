@@ -919,7 +919,9 @@ The registers are 32 bits wide. The table lists them. Access RO ignores
 writes, W1C clears the bits written as 1, and WO reads as 0. An access to an
 address not listed returns SLVERR. Write strobes select the bytes written.
 A write is accepted in the cycle in which the later of its address and data
-transfers completes.
+transfers completes, or, if the response of the previous write is still
+waiting for ``s_axil_bready`` then, in the cycle in which that response is
+accepted.
 
 A write to a key word of a bank in use returns SLVERR and changes nothing. An
 accepted key write flushes the descriptor prefetch buffer, so every descriptor

@@ -589,20 +589,6 @@ Latency margin with policing on                 The latency sweeps with every gr
                                                 test-top_police_latency_stream_large``, ``make
                                                 test-top_police_figures``, latency_seeds
                                                 cases)
-Register write behind a waiting response        A write whose address and data are taken while
-                                                the response of the previous write still waits
-                                                for BREADY is carried out only once that
-                                                response is accepted. The Interface
-                                                Specification (section Registers) times every
-                                                register write from its acceptance, so such a
-                                                write applies later than stated there, and a
-                                                key write is decided against the banks in use
-                                                at that later cycle. A host that keeps BREADY
-                                                high, or takes each response before it sends
-                                                the next write, never meets this, and the
-                                                top-level testbench keeps BREADY high. Found
-                                                by reading the register block, and no test
-                                                shows it
 =============================================== ==============================================
 
 Features and Checks Not Yet Provided
