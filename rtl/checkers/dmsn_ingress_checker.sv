@@ -65,12 +65,14 @@ module dmsn_ingress_checker
     input logic            divert_s3,
     input logic            divert_s4,
     input tuser_in_t       user_s4,
+    input logic            reassembly_s3,
 
     // Decision wait
     input logic lookup_s2,
     input logic reassembly_ingress_holding_s2,
 
-    // Release
+    // Hold requests and release
+    input logic             ingress_reassembly_hold_valid,
     input logic             release_pending,
     input logic             decision_wait_q,
     input logic             reassembly_ingress_release_valid,
@@ -163,6 +165,59 @@ module dmsn_ingress_checker
   hold_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && in_last && regs_ingress_reassembly_enable |=> !accept [* HOLD_GAP]);
+
+  // ==========================================================================
+  // Reassembly class and spacing
+  // ==========================================================================
+
+  // Enable of the cycle that accepted each beat, carried with the beat
+  logic class_s1;
+  logic class_s2;
+  logic class_s3;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      class_s1 <= regs_ingress_reassembly_enable;
+    end
+    if (valid_s1) begin
+      class_s2 <= class_s1;
+    end
+    if (valid_s2) begin
+      class_s3 <= class_s2;
+    end
+  end
+
+  class_from_acceptance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s3 && first_s3 |-> reassembly_s3 == class_s3);
+
+  // The hole entry that a segment classed with reassembly on may create at
+  // stage 3 must be seen by the next segment's lookup at stage 1. For a
+  // one-beat segment this is the hold gap after its last beat.
+  hold_gap_follows_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && !in_packet_q && regs_ingress_reassembly_enable
+    |=> !(accept && !in_packet_q) [* HOLD_GAP]);
+
+  // A hold, join or refusal leaves an entry that holds until a flush of it is
+  // pending, which can be a few cycles after reassembly is turned off, and
+  // the hold gap must last that long
+  logic hold_unflushed_q;
+  logic hold_unflushed;
+
+  assign hold_unflushed = ingress_reassembly_hold_valid || (hold_unflushed_q && !release_pending);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_unflushed_q <= 1'b0;
+    end else begin
+      hold_unflushed_q <= hold_unflushed;
+    end
+  end
+
+  hold_gap_until_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && in_last && hold_unflushed |=> !accept [* HOLD_GAP]);
 
   // ==========================================================================
   // Reservations: every reserve at acceptance ends exactly once at stage 3
@@ -600,8 +655,10 @@ bind dmsn_ingress dmsn_ingress_checker u_ingress_checker (
     .divert_s3(divert_s3),
     .divert_s4(divert_s4),
     .user_s4(beat_s4.user),
+    .reassembly_s3(reassembly_s3),
     .lookup_s2(lookup_s2),
     .reassembly_ingress_holding_s2(reassembly_ingress_holding_s2),
+    .ingress_reassembly_hold_valid(ingress_reassembly_hold_valid),
     .release_pending(release_pending),
     .decision_wait_q(decision_wait_q),
     .reassembly_ingress_release_valid(reassembly_ingress_release_valid),

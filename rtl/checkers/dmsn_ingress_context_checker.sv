@@ -145,7 +145,7 @@ bind dmsn_flow_context dmsn_ingress_context_checker u_ingress_context_checker (
     .context_behind_packet   (behind_packet),
     .context_behind_unchanged(behind_unchanged),
     .context_zero_unchanged  (zero_unchanged),
-    .reassembly_enable       (ingress_context_reassembly_enable),
+    .reassembly_enable       (ingress_context_reassembly_s3),
     .hold_window             (ingress_context_hold_window),
     .valid_s1                (ingress_context_valid_s1),
     .first_s1                (ingress_context_first_s1),

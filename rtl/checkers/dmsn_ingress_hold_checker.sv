@@ -7,12 +7,13 @@ module dmsn_ingress_hold_checker
 (
     input logic          clk,
     input logic          rst_n,
-    input logic          regs_ingress_reassembly_enable,
+    input logic          reassembly_s3,
     input logic          valid_s3,
     input logic          first_s3,
     input logic          released_s3,
     input seq_t          seq_s3,
     input logic          divert_s3,
+    input logic          refused,
     input logic          lookup_s3,
     input logic          zero_s3,
     input logic          ahead_s3,
@@ -51,6 +52,14 @@ module dmsn_ingress_hold_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ingress_reassembly_hold_valid |-> valid_s3 && first_s3 && lookup_s3);
 
+  // A segment is held or refused only when classed with reassembly on
+  hold_only_when_classed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_HOLD) |-> reassembly_s3);
+
+  refused_only_when_classed :
+  assert property (@(posedge clk) disable iff (!rst_n) refused |-> reassembly_s3);
+
   writes_only_diverted :
   assert property (@(posedge clk) disable iff (!rst_n)
     ingress_reassembly_write_valid == (valid_s3 && divert_s3));
@@ -87,7 +96,7 @@ module dmsn_ingress_hold_checker
   cover_ingress_off_join :
   cover property (@(posedge clk) disable iff (!rst_n)
     ingress_reassembly_hold_valid && (ingress_reassembly_hold.op == HOLE_REFUSE_JOIN)
-    && !regs_ingress_reassembly_enable);
+    && !reassembly_s3);
 
   cover_ingress_refused_no_entry :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -102,12 +111,13 @@ endmodule
 bind dmsn_ingress dmsn_ingress_hold_checker u_ingress_hold_checker (
     .clk                           (clk),
     .rst_n                         (rst_n),
-    .regs_ingress_reassembly_enable(regs_ingress_reassembly_enable),
+    .reassembly_s3                 (reassembly_s3),
     .valid_s3                      (valid_s3),
     .first_s3                      (beat_s3.first),
     .released_s3                   (beat_s3.released),
     .seq_s3                        (beat_s3.user.seq),
     .divert_s3                     (divert_s3),
+    .refused                       (refused),
     .lookup_s3                     (lookup_s3),
     .zero_s3                       (zero_s3),
     .ahead_s3                      (ahead_s3),

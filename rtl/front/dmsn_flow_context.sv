@@ -10,8 +10,9 @@ module dmsn_flow_context
 
     output logic context_ingress_init_done,
 
-    // Reassembly configuration
-    input logic ingress_context_reassembly_enable,
+    // Reassembly enable of the cycle that accepted the beat at stage 3, and
+    // the hold window
+    input logic ingress_context_reassembly_s3,
     input seq_t ingress_context_hold_window,
 
     // Beat at ingress stage 1
@@ -399,7 +400,7 @@ module dmsn_flow_context
   logic behind_window_s3;
   seq_t behind_s3;
 
-  assign classed_s3 = ingress_context_reassembly_enable && valid_s3 && first_s3 && stream_s3
+  assign classed_s3 = ingress_context_reassembly_s3 && valid_s3 && first_s3 && stream_s3
                     && found_valid_s3;
   assign zero_s3 = first_s3 && last_s3 && (tcp_length_s3 == '0);
   assign ahead_window_s3 = |(source_pick_s3 & source_ahead_window);

@@ -172,9 +172,10 @@ module dmsn_ingress
   assign first_ready = regs_ingress_scan_enable && (free_lines_q >= FIRST_BEAT_LINES)
                      && (free_tags_q != '0);
   assign lines_ready = in_packet_q ? (!may_open_line || (free_lines_q != '0)) : first_ready;
-  // The hold pipeline needs the longer spacing from the moment reassembly is
-  // on until its last flush is pending, which is at most four cycles after
-  // it is turned off
+  // A segment is classed with the reassembly enable of the cycle that accepts
+  // its first beat, the enable that spaces it here. The hold pipeline needs
+  // the longer spacing from the moment reassembly is on until its last flush
+  // is pending, which is at most four cycles after it is turned off.
   assign hold_spacing = regs_ingress_reassembly_enable || (enable_history_q != '0)
                       || release_pending || from_release;
   assign rate_ready = within_allowance && (gap_q == '0);
@@ -354,35 +355,40 @@ module dmsn_ingress
 
   assign packet_user_s1 = beat_s1.first ? beat_s1.user : packet_user_q;
 
+  // The enable of the acceptance cycle, three cycles on, for the beat at
+  // stage 3; the pipeline from acceptance to stage 3 never stalls
+  logic reassembly_s3;
+  assign reassembly_s3 = enable_history_q[2];
+
   dmsn_flow_context u_flow_context (
-      .clk                              (clk),
-      .rst_n                            (rst_n),
-      .context_ingress_init_done        (context_init_done),
-      .ingress_context_reassembly_enable(regs_ingress_reassembly_enable),
-      .ingress_context_hold_window      (regs_ingress_hold_window),
-      .ingress_context_valid_s1         (valid_s1),
-      .ingress_context_first_s1         (beat_s1.first),
-      .ingress_context_last_s1          (beat_s1.last),
-      .ingress_context_read_s1          (context_read_s1),
-      .ingress_context_stream_s1        (stream_s1),
-      .ingress_context_flow_s1          (packet_user_s1.flow[FLOW_BITS-1:0]),
-      .ingress_context_seq_s1           (packet_user_s1.seq),
-      .ingress_context_length_s1        (length_s1),
-      .ingress_context_tcp_length_s1    (tcp_length_s1),
-      .ingress_context_cut_s1           (beat_s1.cut),
-      .ingress_context_count_s1         (count_s1),
-      .ingress_context_data_s3          (beat_s3.data),
-      .ingress_context_divert_s3        (divert_s3),
-      .context_ingress_zero_s3          (zero_s3),
-      .context_ingress_ahead_s3         (ahead_s3),
-      .context_ingress_ahead_any_s3     (ahead_any_s3),
-      .context_ingress_tcp_end_s3       (tcp_end_s3),
-      .context_ingress_carried_s4       (carried_s4),
-      .context_ingress_gap_s4           (gap_s4),
-      .context_ingress_tail_s4          (tail_s4),
-      .context_ingress_gap_event        (gap_event),
-      .context_ingress_after_valid_s4   (after_valid_s4),
-      .context_ingress_after_seq_s4     (after_seq_s4)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .context_ingress_init_done     (context_init_done),
+      .ingress_context_reassembly_s3 (reassembly_s3),
+      .ingress_context_hold_window   (regs_ingress_hold_window),
+      .ingress_context_valid_s1      (valid_s1),
+      .ingress_context_first_s1      (beat_s1.first),
+      .ingress_context_last_s1       (beat_s1.last),
+      .ingress_context_read_s1       (context_read_s1),
+      .ingress_context_stream_s1     (stream_s1),
+      .ingress_context_flow_s1       (packet_user_s1.flow[FLOW_BITS-1:0]),
+      .ingress_context_seq_s1        (packet_user_s1.seq),
+      .ingress_context_length_s1     (length_s1),
+      .ingress_context_tcp_length_s1 (tcp_length_s1),
+      .ingress_context_cut_s1        (beat_s1.cut),
+      .ingress_context_count_s1      (count_s1),
+      .ingress_context_data_s3       (beat_s3.data),
+      .ingress_context_divert_s3     (divert_s3),
+      .context_ingress_zero_s3       (zero_s3),
+      .context_ingress_ahead_s3      (ahead_s3),
+      .context_ingress_ahead_any_s3  (ahead_any_s3),
+      .context_ingress_tcp_end_s3    (tcp_end_s3),
+      .context_ingress_carried_s4    (carried_s4),
+      .context_ingress_gap_s4        (gap_s4),
+      .context_ingress_tail_s4       (tail_s4),
+      .context_ingress_gap_event     (gap_event),
+      .context_ingress_after_valid_s4(after_valid_s4),
+      .context_ingress_after_seq_s4  (after_seq_s4)
   );
 
   // A port segment of a flow that holds segments keeps the input at the
@@ -445,7 +451,7 @@ module dmsn_ingress
 
   dmsn_ingress_hold u_hold (
       .clk                           (clk),
-      .regs_ingress_reassembly_enable(regs_ingress_reassembly_enable),
+      .reassembly_s3                 (reassembly_s3),
       .valid_s3                      (valid_s3),
       .beat_s3                       (beat_s3),
       .lookup_s3                     (lookup_s3),

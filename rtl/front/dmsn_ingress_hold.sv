@@ -8,8 +8,8 @@ module dmsn_ingress_hold
 (
     input logic clk,
 
-    // Configuration
-    input logic regs_ingress_reassembly_enable,
+    // Reassembly enable of the cycle that accepted the beat at stage 3
+    input logic reassembly_s3,
 
     // Beat and flow class at stage 3
     input logic        valid_s3,
@@ -62,7 +62,7 @@ module dmsn_ingress_hold
   assign hold_append = holding && ahead_s3 && contiguous && reassembly_ingress_room_append;
   // With reassembly off, a segment of a flow that still holds segments
   // flushes them and joins, so it never overtakes them
-  assign off_join = holding && !regs_ingress_reassembly_enable && !zero_s3;
+  assign off_join = holding && !reassembly_s3 && !zero_s3;
   assign refuse_join = holding && ((ahead_any_s3 && !hold_append) || off_join);
   assign refused = (holding && ahead_any_s3 && !hold_append)
                  || (lookup_s3 && !found && ahead_s3 && !hold_new);
