@@ -172,6 +172,22 @@ module dmsn_reassembly_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !reassembly_enable && !hold_create |=> (entry_valid_q & ~entry_releasing_q) == '0);
 
+  // Holds of segments classed before the turn-off arrive up to three cycles
+  // after it, and are flushed as well
+  logic [2:0] off_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_history_q <= '0;
+    end else begin
+      off_history_q <= {off_history_q[1:0], !reassembly_enable};
+    end
+  end
+
+  late_holds_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (off_history_q != '0) && !hold_create |=> (entry_valid_q & ~entry_releasing_q) == '0);
+
   // ==========================================================================
   // Line and descriptor accounting
   // ==========================================================================

@@ -387,12 +387,30 @@ module dmsn_reassembly
   logic [HOLE_ENTRIES-1:0] release_starts;
   logic [HOLE_ENTRIES-1:0] release_flushes;
 
+  // A segment is classed with the enable of the cycle that accepted it, so
+  // its hold can arrive three cycles after reassembly is turned off. The
+  // flush-all lasts those three cycles, also when the enable returns sooner.
+  localparam int LATE_HOLD_CYCLES = 3;
+
+  logic [LATE_HOLD_CYCLES-1:0] off_history_q;
+  logic                        flush_all;
+
+  assign flush_all = !regs_config.reassembly_enable || (off_history_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_history_q <= '0;
+    end else begin
+      off_history_q <= {off_history_q[LATE_HOLD_CYCLES-2:0], !regs_config.reassembly_enable};
+    end
+  end
+
   // A release request names its kind and wins over the age scan and the
   // flush-all in the same cycle. Every other start of a release is a flush.
   always_comb begin
     for (int index = 0; index < HOLE_ENTRIES; index++) begin
       release_flushes[index] = 1'b1;
-      release_starts[index] = !regs_config.reassembly_enable
+      release_starts[index] = flush_all
                             || (expired_q && (expired_entry_q == hole_t'(index)))
                             || (hold_valid && (hold.op == HOLE_REFUSE_JOIN)
                                 && (hold.entry == hole_t'(index)));
