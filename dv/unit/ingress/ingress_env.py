@@ -9,8 +9,10 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from dmsn_tb import rng, start_clock
 from ingress_model import (CAUSE_PROTOCOL_FAULT, COUNT_STEP_BITS, COUNTERS, FULL_SEQ, HOLE_HOLD,
-                           HOLE_REFUSE_JOIN, LINE_BYTES, REPORT_CAP, Accepted, Beat, ChargeModel,
-                           IngressModel, Settings, build_of, pack, to_bytes, unpack)
+                           HOLE_JOIN, HOLE_REFUSE_JOIN, LINE_BYTES, REPORT_CAP, Accepted, Beat,
+                           ChargeModel, IngressModel, Settings, build_of, pack, to_bytes, unpack)
+
+OP_NAMES = {None: "scan", HOLE_HOLD: "hold", HOLE_JOIN: "join", HOLE_REFUSE_JOIN: "refuse-join"}
 
 
 class BufferStub:
@@ -101,7 +103,10 @@ class BufferStub:
             if request["op"] == HOLE_HOLD and not request["found"]:
                 index = self.free_index()
                 assert index is not None, "hold with no free entry"
-                self.entries[index] = {"flow": user & 0xFFFF, "start": (user >> 16) & FULL_SEQ,
+                flow = user & 0xFFFF
+                assert self.match(flow) is None, \
+                    f"new hold for flow {flow}, which already holds entry {self.match(flow)}"
+                self.entries[index] = {"flow": flow, "start": (user >> 16) & FULL_SEQ,
                                        "tcp_end": 0, "releasing": False, "fill": False,
                                        "segments": []}
             else:
@@ -185,6 +190,7 @@ class IngressEnv:
         self.hold_release = False
         self.extra_free = collections.deque()
         self.settings = Settings()
+        self.actions = collections.defaultdict(list)
 
         self.queue = collections.deque()
         self.current = None
@@ -216,7 +222,10 @@ class IngressEnv:
         self.tb_gap = 0
         self.gaps = collections.Counter()
         self.enable_history = collections.deque([False] * 4)
+        self.last_spacing = None
         self.lasts_in_flight = collections.deque([False] * 3)
+        self.firsts_in_flight = collections.deque([None] * 3)
+        self.first_beats = []
         self.scanned_packets = 0
         self.charged_tags = collections.deque()
         self.lowers = collections.deque()
@@ -295,6 +304,11 @@ class IngressEnv:
     def send(self, beats):
         self.queue.extend(beats)
 
+    def at(self, cycle, action):
+        """Run an action at the start of a later cycle, before its inputs are driven."""
+        assert cycle > self.cycle, f"cycle {cycle} already started"
+        self.actions[cycle].append(action)
+
     def idle(self):
         return (not self.queue and self.current is None and not self.stub.pending
                 and not self.tb_in_packet)
@@ -323,6 +337,8 @@ class IngressEnv:
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
+            for action in self.actions.pop(self.cycle, []):
+                action()
 
             # Input beat, held until accepted
             if self.current is None and self.queue and random.random() < self.valid_rate:
@@ -334,12 +350,13 @@ class IngressEnv:
                 dut.s_axis_tlast.value = int(beat.last)
                 dut.s_axis_tuser.value = beat.user
             dut.s_axis_tvalid.value = int(beat is not None)
-            self.driven = (self.generation, self.filter_map, self.first_match, self.scan_enable)
+            enable = bool(self.settings.enable)
+            self.driven = (self.generation, self.filter_map, self.first_match, self.scan_enable,
+                           enable)
             dut.regs_ingress_scan_enable.value = self.scan_enable
             dut.regs_ingress_first_match.value = self.first_match
             dut.command_ingress_generation.value = self.generation
             dut.command_ingress_map.value = self.filter_map
-            enable = bool(self.settings.enable)
             dut.regs_ingress_reassembly_enable.value = int(enable)
             dut.regs_ingress_hold_window.value = self.settings.hold_window
             self.drive_police()
@@ -386,7 +403,10 @@ class IngressEnv:
                     self.waited_for_release += 1
             self.check_map(accept or released)
             diverted = self.sample_outputs()
+            requests = len(self.stub.requests)
             self.stub.sample(dut, released)
+            request = self.stub.requests[-1] if len(self.stub.requests) > requests else None
+            self.check_stage3(request)
             if lines_valid:
                 self.release_lines(lines_free)
 
@@ -404,6 +424,10 @@ class IngressEnv:
             elif released:
                 reserved = self.take(offered[1], released=True)
             self.in_flight.append(reserved)
+            self.firsts_in_flight.append(self.packet_record if reserved and reserved[1] else None)
+            if accept or released:
+                self.check_spacing(bool(reserved[1]), (offered[1] if released else beat).last,
+                                   enable)
             self.tb_credits += credit - int(bool(accept or released))
             self.tb_free_tags += tag_free
             self.tb_free_lines += lines_free if lines_valid else 0
@@ -486,6 +510,38 @@ class IngressEnv:
         self.enable_history.appendleft(enable)
         self.enable_history.pop()
 
+    # ------------------------------------------------------------ segment class
+
+    def check_stage3(self, request):
+        """The hold request of this cycle belongs to the first beat at stage 3."""
+        record = self.firsts_in_flight.popleft()
+        if record is None:
+            assert request is None, \
+                f"cycle {self.cycle}: hold request with no first beat at stage 3"
+            return
+        record["seen"] = None if request is None else request["op"]
+        self.compare_class(record)
+
+    def compare_class(self, record):
+        if "seen" not in record or "want" not in record:
+            return
+        assert record["seen"] == record["want"], (
+            f"flow {record['flow']} seq {record['seq']:#x}, first beat accepted in cycle "
+            f"{record['cycle']} with reassembly {'on' if record['enable'] else 'off'}: "
+            f"{OP_NAMES[record['seen']]} at stage 3, expected {OP_NAMES[record['want']]}")
+
+    def check_spacing(self, first, last, enable):
+        """No first beat within the spacing after an accepted last beat."""
+        build = self.build
+        if first and self.last_spacing is not None:
+            cycle, gap = self.last_spacing
+            assert self.cycle - cycle > gap, \
+                f"cycle {self.cycle}: first beat {self.cycle - cycle} cycles after the last " \
+                f"beat of cycle {cycle}, spacing {gap}"
+        if last:
+            recent = enable or any(self.enable_history)
+            self.last_spacing = (self.cycle, build.hold_gap if recent else build.packet_gap)
+
     # ------------------------------------------------------------ acceptance
 
     def may_open(self):
@@ -528,18 +584,23 @@ class IngressEnv:
         """Accept one beat; returns the lines and tag it reserves."""
         build = self.build
         first = not self.tb_in_packet
+        user = beat.user_bits if released else beat.user
         lines = 0
         if first:
             self.packet_beats = []
             self.packet_fields = self.driven[:3]
+            self.packet_enable = self.driven[4]
             self.tb_packet_bytes = 0
             self.tb_cut = False
             self.tb_free_tags -= 1
             self.tb_free_lines -= 1
             self.tb_map = self.driven[1]
             self.tb_released = released
+            self.packet_record = {"cycle": self.cycle, "enable": self.packet_enable,
+                                  "flow": user & 0xFFFF, "seq": (user >> 16) & FULL_SEQ,
+                                  "released": released}
+            self.first_beats.append(self.packet_record)
             lines = 1
-        user = beat.user_bits if released else beat.user
         taken = Beat.from_user(beat.data, beat.keep, beat.last, user)
         taken.cut = getattr(beat, "cut", False)
         self.packet_beats.append(taken)
@@ -560,9 +621,11 @@ class IngressEnv:
         if beat.last:
             generation, filter_map, first_match = self.packet_fields
             accepted = Accepted(self.packet_beats, generation, filter_map, bool(first_match),
-                                released)
+                                released, self.packet_enable)
             self.packets.append(accepted)
             self.model.packet(accepted)
+            self.packet_record["want"] = None if released else self.model.decisions[-1]
+            self.compare_class(self.packet_record)
         return lines, int(first)
 
     # ------------------------------------------------------------ policing

@@ -235,6 +235,7 @@ class Accepted:
     filter_map: int
     first_match: bool
     released: bool = False
+    reassembly: bool = False
 
 
 @dataclasses.dataclass
@@ -258,7 +259,11 @@ class Hole:
 
 
 class Settings:
-    """Reassembly inputs as the hold decision sees them."""
+    """Reassembly inputs as driven at the ingress ports.
+
+    A segment is classed with the enable driven in the cycle that accepts
+    its first beat, which the bench records in Accepted.reassembly.
+    """
 
     def __init__(self):
         self.enable = False
@@ -343,14 +348,17 @@ class IngressModel:
                 return index
         return None
 
-    def decide(self, first, tcp_length, zero):
+    def decide(self, first, tcp_length, zero, enable):
         """Hold decision of a port segment: (op or None, found, refused)."""
         settings = self.settings
         hole = self.holes.get(first.flow)
         if hole is not None and hole.releasing:
             return (None if zero else HOLE_JOIN), True, False
+        # With reassembly off, a flow that still holds segments flushes them
+        if hole is not None and not enable and not zero:
+            return HOLE_REFUSE_JOIN, True, False
         context = self.contexts.get(first.flow, Context())
-        if not settings.enable or not context.valid or zero:
+        if not enable or not context.valid or zero:
             return None, hole is not None, False
         ahead = (first.seq - context.expected) & FULL_SEQ
         if 1 <= ahead <= settings.hold_window:
@@ -380,7 +388,7 @@ class IngressModel:
         zero = len(beats) == 1 and tcp_length == 0
         op, found, refused = None, False, False
         if tracked:
-            op, found, refused = self.decide(first, tcp_length, zero)
+            op, found, refused = self.decide(first, tcp_length, zero, accepted.reassembly)
         self.counts["REFUSED_HOLDS"] += int(refused)
         self.decisions.append(op)
         if op is None:
@@ -488,7 +496,8 @@ class IngressModel:
 
         # Context after the packet
         before = (context.valid, context.expected)
-        if tracked and not self.unchanged(first, context, tcp_length, len(beats) == 1):
+        if tracked and not self.unchanged(first, context, tcp_length, len(beats) == 1,
+                                          accepted.reassembly):
             context.valid = not oversize
             context.expected = (first.seq + len(payload)) & FULL_SEQ
             context.carried = (carried + payload)[-TAIL_BYTES:]
@@ -499,10 +508,10 @@ class IngressModel:
         self.next_tag = (self.next_tag + 1) % build.tags
         return after
 
-    def unchanged(self, first, context, tcp_length, one_beat):
+    def unchanged(self, first, context, tcp_length, one_beat, enable):
         """Rows of the reassembly table that leave a valid context alone."""
         settings = self.settings
-        if not settings.enable or not context.valid or first.seq == context.expected:
+        if not enable or not context.valid or first.seq == context.expected:
             return False
         if one_beat and tcp_length == 0:
             return True

@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 
 from dmsn_tb import watchdog
 from ingress_env import IngressEnv
-from ingress_model import Beat, segment
+from ingress_model import FULL_SEQ, HOLE_HOLD, HOLE_REFUSE_JOIN, Beat, segment
 
 
 def text(random, length):
@@ -549,6 +549,91 @@ async def reordered_traffic(dut):
     await env.drain()
     env.check()
     assert env.model.counts["HELD_SEGMENTS"] > 0
+
+
+@cocotb.test()
+@cocotb.parametrize(switch=("on", "off"), offset=list(range(-3, 4)))
+async def enable_switch(dut, switch, offset):
+    """Reassembly switched on or off a few cycles around the first beat of a
+    segment held ahead, with a second segment of the flow right behind it.
+
+    Each segment is classed with the enable driven in the cycle that accepts
+    its first beat, never with the enable of a later cycle.
+    """
+    env = await started(dut, 10000, valid_rate=1.0, credit_rate=1.0, event_delay=(1, 4))
+    flow = 200
+    for beats in ((1, 1), (1, 2), (2, 1), (2, 2)):
+        for apart in (False, True):
+            flow += 1
+            await segments_around_switch(env, flow, switch == "on", offset, beats, apart)
+    await env.drain()
+    env.check()
+
+
+async def segments_around_switch(env, flow, turn_on, offset, beats, apart):
+    build = env.build
+    random = env.random
+    size = build.beat_bytes
+    env.settings.enable = not turn_on
+
+    # Context of the flow, then a quiet spell longer than the enable history
+    start = random.getrandbits(32)
+    env.send(segment(build, text(random, 2 * size), flow=flow, seq=start))
+    await env.wait_idle()
+    expected = (start + 2 * size) & FULL_SEQ
+
+    # First segment ahead of a hole, second right after it or ahead of its end
+    hole = random.randint(1, size)
+    lengths = [random.randint(1, size) if count == 1 else random.randint(size + 1, 2 * size)
+               for count in beats]
+    first_seq = (expected + hole) & FULL_SEQ
+    first_end = (first_seq + lengths[0]) & FULL_SEQ
+    second_seq = (first_end + (random.randint(1, size) if apart else 0)) & FULL_SEQ
+    stimulus = (segment(build, text(random, lengths[0]), flow=flow, seq=first_seq)
+                + segment(build, text(random, lengths[1]), flow=flow, seq=second_seq))
+
+    # The first beat is offered at the planned cycle, when the input is ready
+    planned = env.cycle + 8
+    switched = planned + offset
+    env.at(planned, lambda: env.send(stimulus))
+    env.at(switched, lambda: setattr(env.settings, "enable", turn_on))
+    records = []
+    while len(records) < 2:
+        await RisingEdge(env.dut.clk)
+        records = [record for record in env.first_beats
+                   if record["flow"] == flow and record["seq"] in (first_seq, second_seq)
+                   and not record["released"]]
+    await env.wait_idle()
+    first, second = records
+    assert first["cycle"] == planned, \
+        f"first beat accepted in cycle {first['cycle']}, planned for {planned}"
+
+    # Classes by the enable of each first beat's acceptance cycle
+    first_on = turn_on if first["cycle"] >= switched else not turn_on
+    second_on = turn_on if second["cycle"] >= switched else not turn_on
+    assert (first["enable"], second["enable"]) == (first_on, second_on), \
+        "enable at acceptance differs from the plan"
+    if first_on:
+        second_op = HOLE_HOLD if second_on and not apart else HOLE_REFUSE_JOIN
+    else:
+        second_op = HOLE_HOLD if second_on and apart else None
+    want = (HOLE_HOLD if first_on else None, second_op)
+    seen = (first.get("seen"), second.get("seen"))
+    env.dut._log.info("flow %d: switched in cycle %d, first beats in cycles %d and %d, ops %s",
+                      flow, switched, first["cycle"], second["cycle"], seen)
+    assert seen == want, (
+        f"flow {flow}, reassembly {'on' if turn_on else 'off'} from cycle {switched}, first "
+        f"beats in cycles {first['cycle']} and {second['cycle']}: stage 3 ops {seen}, "
+        f"expected {want}")
+
+    # Fill the one hole left, if any, and every entry drains
+    if first_on and second_on and not apart:
+        env.send(segment(build, text(random, hole), flow=flow, seq=expected))
+    elif not first_on and second_on and apart:
+        gap = (second_seq - first_end) & FULL_SEQ
+        env.send(segment(build, text(random, gap), flow=flow, seq=first_end))
+    await env.wait_idle()
+    assert not env.stub.entries, f"flow {flow} still holds {env.stub.entries}"
 
 
 # ============================================================================
