@@ -27,6 +27,8 @@ class PortPacket:
     found: bool = False
     entry: int = 0
     stored: int = 0
+    classed: object = None
+    decided: int = 0
 
 
 class ReassemblyEnv:
@@ -50,6 +52,8 @@ class ReassemblyEnv:
         self.debt_until = 0
         self.contexts = {}
         self.enable_history = {}
+        self.enable_plan = {}
+        self.decided = []
         self.released_beats = []
         self.in_reset = False
         self.counts = collections.Counter()
@@ -103,8 +107,16 @@ class ReassemblyEnv:
 
     # ---------------------------------------------------------------- traffic
 
-    def send(self, segment, gap=0):
-        self.queue.append((segment, gap))
+    def send(self, segment, gap=0, at=0, classed=None):
+        """Queue a segment, started no earlier than cycle at.
+
+        classed overrides the reassembly enable the segment is classed with,
+        which is otherwise the enable of the cycle that accepts it.
+        """
+        self.queue.append((segment, gap, at, classed))
+
+    def plan_enable(self, cycle, value):
+        self.enable_plan[cycle] = value
 
     def idle(self):
         return not self.queue and not self.packets and not self.events
@@ -160,8 +172,10 @@ class ReassemblyEnv:
             if self.skip_pending:
                 self.skip_now(self.skip_pending)
                 self.skip_pending = 0
-            self.drive_idle()
             cycle = self.cycle
+            if cycle in self.enable_plan:
+                self.enable = self.enable_plan.pop(cycle)
+            self.drive_idle()
             self.enable_history[cycle] = self.enable
             outputs = self.sample()
 
@@ -202,6 +216,8 @@ class ReassemblyEnv:
         model = self.model
         build = self.build
         cycle = self.cycle
+        flushed = model.clock_edge(self.enable_history.get(cycle - 1, 1), cycle - 1)
+        self.counts["flush_all"] += len(flushed)
         valid = sum(1 << index for index in model.entries)
         assert outputs["valid"] == valid, \
             f"cycle {cycle}: entries {outputs['valid']:#x}, model {valid:#x}"
@@ -209,23 +225,23 @@ class ReassemblyEnv:
             dut_releasing = (outputs["releasing"] >> index) & 1
             if dut_releasing and not entry.releasing:
                 age = cycle - entry.created
-                disabled = not self.enable_history.get(cycle - 1, 1)
                 timed_out = build.hole_entries + self.hold_limit + 4 >= age >= self.hold_limit + 4
-                assert disabled or timed_out, \
-                    f"cycle {cycle}: entry {index} released at age {age} with no cause"
+                assert timed_out, \
+                    f"cycle {cycle}: entry {index} of flow {entry.flow} released at age {age} " \
+                    f"with no cause"
                 entry.releasing = True
                 entry.flush = True
-                self.counts["flush_all" if disabled else "timeout"] += 1
-                if not disabled:
-                    self.timeouts.append((entry.flow, age))
+                self.counts["timeout"] += 1
+                self.timeouts.append((entry.flow, age))
+            assert dut_releasing or index not in flushed, \
+                f"cycle {cycle}: entry {index} of flow {entry.flow} made in cycle " \
+                f"{entry.created} still held in the flush-all"
             assert dut_releasing == int(entry.releasing), \
                 f"cycle {cycle}: entry {index} releasing {dut_releasing}, model {entry.releasing}"
             if not entry.releasing:
                 age = cycle - entry.created
                 assert age <= self.hold_limit + build.hole_entries + 4, \
                     f"cycle {cycle}: entry {index} still held at age {age}"
-                assert self.enable_history.get(cycle - 1, 1) or entry.created >= cycle - 1, \
-                    f"cycle {cycle}: entry {index} still held with reassembly off"
         assert outputs["pending"] == int(model.releasing()), \
             f"cycle {cycle}: release pending {outputs['pending']}"
         status = outputs["status"]
@@ -246,14 +262,16 @@ class ReassemblyEnv:
             return
         if outputs["pending"] or self.released_beats:
             return
-        segment, gap = self.queue[0]
+        segment, gap, at, classed = self.queue[0]
+        if cycle < at:
+            return
         if gap:
-            self.queue[0] = (segment, 0)
+            self.queue[0] = (segment, 0, at, classed)
             self.next_start = cycle + gap
             return
         self.queue.popleft()
         beats = segment.beats(self.build)
-        packet = PortPacket(segment, cycle, cycle + len(beats) - 1, beats)
+        packet = PortPacket(segment, cycle, cycle + len(beats) - 1, beats, classed=classed)
         self.packets.append(packet)
         self.next_start = packet.last + 1 + self.build.withhold
         self.debt_until = self.next_start
@@ -289,6 +307,8 @@ class ReassemblyEnv:
             found = 0
         packet.found = bool(found)
         packet.entry = outputs["entry"]
+        packet.decided = cycle
+        self.decided.append(packet)
         op = self.hold_decision(packet, outputs) if self.tracked(segment) else None
         if op is None:
             self.scan(packet)
@@ -315,10 +335,17 @@ class ReassemblyEnv:
         segment = packet.segment
         found = packet.found
         hole = outputs["hole"]
+        classed = packet.classed
+        if classed is None:
+            classed = self.enable_history[packet.first]
         if found and hole["releasing"]:
             return None if segment.zero else HOLE_JOIN
+        # With reassembly off a segment of a holding flow flushes it and joins,
+        # so it never overtakes the held segments
+        if found and not classed and not segment.zero:
+            return HOLE_REFUSE_JOIN
         context = self.contexts.get(segment.flow)
-        if not self.enable or context is None or segment.zero:
+        if not classed or context is None or segment.zero:
             return None
         ahead = seq_distance(segment.seq, context)
         if ahead == 0:

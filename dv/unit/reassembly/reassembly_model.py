@@ -16,6 +16,10 @@ HOLE_HOLD = 0
 HOLE_JOIN = 1
 HOLE_REFUSE_JOIN = 2
 
+# Holds of segments classed before reassembly was turned off can arrive this
+# many cycles after it, so the flush-all outlasts the off cycles by as many
+LATE_HOLD_CYCLES = 3
+
 
 def clog2(value):
     return (value - 1).bit_length()
@@ -210,6 +214,28 @@ class ReassemblyModel:
         self.lines_reserved = 0
         self.descriptors = 0
         self.open_lines = 0
+        self.off_history = [False] * LATE_HOLD_CYCLES
+
+    # ---------------------------------------------------------------- flush-all
+
+    def clock_edge(self, enable, cycle):
+        """Apply the flush-all of the edge that ends the given cycle.
+
+        Every entry valid before the edge and not releasing is flushed while
+        reassembly is off or was off in one of the last LATE_HOLD_CYCLES
+        edges. An entry created at this edge is flushed from the next one.
+        Returns the entries flushed.
+        """
+        flush = not enable or any(self.off_history)
+        self.off_history = self.off_history[1:] + [not enable]
+        if not flush:
+            return []
+        flushed = [index for index, entry in self.entries.items()
+                   if not entry.releasing and entry.created < cycle]
+        for index in flushed:
+            self.entries[index].releasing = True
+            self.entries[index].flush = True
+        return flushed
 
     # ---------------------------------------------------------------- views
 

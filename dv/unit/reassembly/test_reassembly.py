@@ -6,7 +6,7 @@ import cocotb
 
 from dmsn_tb import watchdog
 from reassembly_env import ReassemblyEnv
-from reassembly_model import SEQ_MASK, Segment, build_of
+from reassembly_model import HOLE_HOLD, HOLE_JOIN, LATE_HOLD_CYCLES, SEQ_MASK, Segment, build_of
 
 
 def text(random, length):
@@ -211,6 +211,118 @@ async def reset_with_segments_held(dut):
         env.send(segment)
     await env.drain()
     assert released_order(env) == [(5, held.seq, True)]
+
+
+# ============================================================================
+# Flush window after a turn-off
+# ============================================================================
+
+BACKGROUND_FLOW = 1
+TRAFFIC_FLOW = 2
+SWEPT_FLOW = 3
+
+
+def continued(env, flow, count):
+    """Contiguous one-beat segments of a flow from where its context stands."""
+    seq = env.contexts.get(flow)
+    if seq is None:
+        seq = env.random.getrandbits(32)
+    return run_of(env.random, flow, seq, [min(3, env.build.beat_bytes)] * count)
+
+
+def flow_releases(env, flow, mark):
+    return [(seq, fill) for segment_flow, seq, fill in released_order(env)[mark:]
+            if segment_flow == flow]
+
+
+async def late_hold_case(env, off_cycles, offset, append):
+    """One turn-off of off_cycles cycles with the swept hold offset cycles after it."""
+    build = env.build
+    spacing = 1 + build.withhold
+    where = f"off {off_cycles}, hold at {offset:+d}, {'append' if append else 'new'}"
+
+    # A flushed entry stalls the port from the next cycle on, and the swept
+    # first beat is accepted three cycles before its hold. An entry held
+    # before the turn-off is flushed in its first cycle, and the entry the
+    # append goes to in the cycle after it was made, if that is later.
+    background = offset <= 3
+    first_flush = max(0, offset - spacing + 1)
+    if append and offset - 3 > first_flush:
+        env.dut._log.info("%s: not reachable with withhold %d", where, build.withhold)
+        return
+
+    # Held and scanned traffic before the turn-off
+    mark = len(env.released)
+    if background:
+        base, background_lost, background_held = continued(env, BACKGROUND_FLOW, 3)
+        env.send(base)
+        env.send(background_held)
+    if append:
+        base, lost, *held = continued(env, SWEPT_FLOW, 4)
+    else:
+        base, lost, *held = continued(env, SWEPT_FLOW, 3)
+    env.send(base)
+    await env.wait_idle()
+    assert bool(env.model.entries) == background, f"{where}: entries {env.model.entries}"
+
+    # The swept hold is classed as on even where its first beat is accepted
+    # with reassembly off, which ingress never does, so that it can reach
+    # every cycle of the window
+    start = env.cycle + 8
+    before, after = continued(env, TRAFFIC_FLOW, 2)
+    env.send(before, at=start - spacing)
+    for number, segment in enumerate(held):
+        env.send(segment, at=start + number * spacing, classed=True)
+    env.send(after)
+    hold_cycle = start + (len(held) - 1) * spacing + 3
+    created = start + 3
+    off = hold_cycle - offset
+    env.plan_enable(off, 0)
+    env.plan_enable(off + off_cycles, 1)
+
+    await env.wait_cycles(max(off + off_cycles + LATE_HOLD_CYCLES, hold_cycle) + 12 - env.cycle)
+    swept = next(packet for packet in env.decided if packet.segment is held[-1])
+    assert swept.decided == hold_cycle, \
+        f"{where}: hold in cycle {swept.decided}, planned {hold_cycle}"
+    if append:
+        assert swept.op in (HOLE_HOLD, HOLE_JOIN) and swept.found, f"{where}: op {swept.op}"
+    else:
+        assert swept.op == HOLE_HOLD and not swept.found, f"{where}: op {swept.op}"
+
+    # The flush-all lasts three cycles past the last off cycle, and an entry
+    # is flushed from the cycle after the one that made it
+    last_flush = off + off_cycles - 1 + LATE_HOLD_CYCLES
+    flushed = created < last_flush
+    index = env.model.lookup(SWEPT_FLOW)
+    if not flushed:
+        assert index is not None and not env.model.entries[index].releasing, \
+            f"{where}: entry made in cycle {created} not held after the window"
+
+    if background:
+        env.send(background_lost)
+    env.send(lost)
+    await env.drain()
+    expected = [(segment.seq, not flushed) for segment in held]
+    assert flow_releases(env, SWEPT_FLOW, mark) == expected, \
+        f"{where}: releases {flow_releases(env, SWEPT_FLOW, mark)}, made in cycle {created}, " \
+        f"off from {off}"
+    if background:
+        assert flow_releases(env, BACKGROUND_FLOW, mark) == [(background_held.seq, False)], \
+            f"{where}: background releases {flow_releases(env, BACKGROUND_FLOW, mark)}"
+
+
+@cocotb.test()
+async def late_hold_flush(dut):
+    """Holds up to three cycles after a short turn-off are flushed, later ones held."""
+    env = await started(dut, 40000)
+
+    # A long turn-off is the reference, where every hold is flushed
+    for off_cycles in (1, 2, 3, 16):
+        for offset in range(-2, 6):
+            for append in (False, True):
+                await late_hold_case(env, off_cycles, offset, append)
+    dut._log.info("counts %s", dict(env.counts))
+    assert env.enable == 1 and not env.enable_plan
 
 
 # ============================================================================
