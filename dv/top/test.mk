@@ -380,3 +380,15 @@ top_reassembly_switch_large_TOP    := dmsn_top_large
 top_reassembly_switch_large_DIR    := dv/top
 top_reassembly_switch_large_MODULE := test_reassembly_switch
 top_reassembly_switch_large_FILES  := dv/top/large.f
+
+TESTS += top_reassembly_switch_off
+top_reassembly_switch_off_TOP    := dmsn_top_small
+top_reassembly_switch_off_DIR    := dv/top
+top_reassembly_switch_off_MODULE := test_reassembly_switch_off
+top_reassembly_switch_off_FILES  := dv/top/small.f
+
+TESTS += top_reassembly_switch_off_large
+top_reassembly_switch_off_large_TOP    := dmsn_top_large
+top_reassembly_switch_off_large_DIR    := dv/top
+top_reassembly_switch_off_large_MODULE := test_reassembly_switch_off
+top_reassembly_switch_off_large_FILES  := dv/top/large.f
