@@ -98,6 +98,7 @@ COVERAGE_TIMEOUT ?= 3600
 # ahead of the others. A test's name stands for those of its parts that are
 # not named before it.
 COVERAGE_FIRST ?= top_reassembly_random_large.reordered_traffic top_reassembly_switch_large \
+                  top_reassembly_switch_off_large \
                   top_attack_large.collision_attack \
                   top_reassembly_limits top_reassembly_figures_large top_pressure_large top_figures \
                   top_reassembly_random.reordered_traffic top_random_large \
