@@ -330,7 +330,11 @@ which the flow context forwarding relies on, and ``HOLD_GAP`` (two) while
 reassembly is active. With two cycles between a last beat and the next first
 beat, a hole entry that one segment creates at S3 is seen by the next
 segment's lookup at S1, and at most one segment is accepted and undecided
-when a flush begins.
+when a flush begins. A segment is classed at S3, in the flow context and in
+the hold decision, with the reassembly enable of the cycle that accepted its
+first beat, carried to S3 as ``reassembly_s3``. A one-beat segment is
+therefore classed and spaced by the same enable, even when a CTRL write
+changes REASSEMBLY while the segment is in flight.
 
 Filter writes and map changes
 -----------------------------
@@ -385,6 +389,12 @@ sequence with the start of the held bytes at S4 and asks for a fill or a
 flush. The buffer keeps its admission counts of lines and descriptors,
 charges a largest packet of lines to a segment until its last beat, and
 tells ingress at S3 whether a hold fits with the reserve.
+
+While reassembly is off, and in the three cycles after any cycle in which it
+was off, the buffer flushes every entry that holds. A segment whose first
+beat is accepted in the last cycle with reassembly on reaches its hold
+decision three cycles later, so the entry it makes is flushed at once even
+if reassembly is turned on again in between.
 
 A release pending in the buffer stops ``s_axis`` at the next packet
 boundary. The release reader starts an entry's list only once ingress is

@@ -144,7 +144,8 @@ in ordinary operation, at the limits and mode changes, and against the
 budgets. Rows DR-24 to DR-30 are its findings. Rows DR-31 and DR-32 were
 found later, DR-31 by the Murphi model of the hold pipeline and DR-32 by the
 top-level reordering tests, and were fixed in the design and the
-specification before the release.
+specification before the release. Row DR-52 was found later still, by
+reading the ingress, and was fixed in the design and the specification.
 
 ====== ============================================ ======== ============================================== ============================
 ID     Failing case                                 Severity Fix                                            Covered by
@@ -184,7 +185,9 @@ DR-30  Whether counters, protocol faults and the    minor    Counters and faults
        latency start are taken at the port or at             latency from scanner entry, packet order is    off_under_traffic,
        scanner entry was open, and a hold decided            scanner order, and turning reassembly off      off_at_hold_decision and
        in the cycle of the write that turns                  flushes every entry while it is off, so an     released_latency,
-       reassembly off was not flushed                        entry created in that cycle too                reassembly (unit test)
+       reassembly off was not flushed                        entry created in that cycle too                top_reassembly_switch_off
+                                                                                                            off_around_segments,
+                                                                                                            reassembly (unit test)
 DR-31  At a withhold of two cycles (large build) a  serious  While a segment of a flow that holds segments  ``make model`` (reassembly
        one-beat segment refused with the flow                is between its stage S2 and its release        and switch
        holding segments starts a flush, and the              decision, the input waits at packet            no_decision_wait),
@@ -198,6 +201,18 @@ DR-32  A segment accepted within four cycles of     serious  The same input wait
        released with the gap flag and restarted                                                             top_reassembly_large
        the context, and the segments it overtook                                                            random_reordering
        then lost their carry
+DR-52  In the large build, CTRL.REASSEMBLY set at   serious  A segment is classed at S3, in the flow        top_reassembly_switch and
+       edge W while a one-beat segment A of flow F,          context and in the hold decision, with the     top_reassembly_switch_large
+       ahead of its expected sequence, is taken at           enable of the cycle that accepted its first    (on_around_segments,
+       W - 1, W or W + 1, and B of F two edges               beat, the enable that set its spacing. A write on_multi_beat,
+       later. A was spaced by the enable of its              that sets REASSEMBLY applies to segments whose on_under_pressure),
+       acceptance cycle but classed with the enable          first beat is accepted two or more cycles      top_reassembly_switch_off and
+       of its S3 cycle, so A was held, B missed the          after the write. The buffer's flush-all lasts  top_reassembly_switch_off_large
+       entry being created, and F had two hole               three cycles after reassembly is off, so a     (off_around_segments,
+       entries                                               hold classed before a turn-off is flushed even off_then_on), ingress
+                                                             if reassembly is turned on again at once       (enable_switch), reassembly
+                                                                                                            (late_hold_flush), ingress and
+                                                                                                            reassembly checkers
 ====== ============================================ ======== ============================================== ============================
 
 Output Allowance

@@ -1227,20 +1227,21 @@ initialization sweep                in force when the sweep ends.
 Hold decision and a timeout flush   The segment leaves in the flush, after the flow's
 of one flow                         other held segments. Whether it counts in
                                     HELD_SEGMENTS as well as FLUSHED_SEGMENTS is free.
-Reassembly register write and       A write to REASSEMBLY applies as any CTRL write does
-segments in flight                  (section Registers). A write to HOLD_WINDOW applies to
-                                    segments whose first beat is accepted one cycle before
-                                    the write is accepted or later, and to none accepted
-                                    earlier. A released segment is classed again with the
-                                    HOLD_WINDOW in force when its first beat enters the
-                                    scanner. A write to HOLD_LIMIT applies to segments whose
-                                    first beat is accepted after the write is accepted, and
-                                    to the hole entries already held. A segment in flight at
-                                    the write that turns reassembly off is classed with
-                                    reassembly on or off. If it would be held, it is either
-                                    scanned as with reassembly off or held and flushed at
-                                    once, which differ only in the held flag and the
-                                    counters.
+Reassembly register write and       A write that sets REASSEMBLY applies to segments whose
+segments in flight                  first beat is accepted two or more cycles after the
+                                    write is accepted, and to none accepted earlier. A write
+                                    to HOLD_WINDOW applies to segments whose first beat is
+                                    accepted one cycle before the write is accepted or
+                                    later, and to none accepted earlier. A released segment
+                                    is classed again with the HOLD_WINDOW in force when its
+                                    first beat enters the scanner. A write to HOLD_LIMIT
+                                    applies to segments whose first beat is accepted after
+                                    the write is accepted, and to the hole entries already
+                                    held. A segment in flight at the write that turns
+                                    reassembly off is classed with reassembly on or off. If
+                                    it would be held, it is either scanned as with
+                                    reassembly off or held and flushed at once, which differ
+                                    only in the held flag and the counters.
 Release and a CTRL write            A release in progress finishes. Turning
                                     reassembly off flushes the other entries, and
                                     each flow keeps its order.

@@ -9,38 +9,9 @@ Failing Tests and Missed Targets
 
 A test that fails is kept in the suite, listed here with its figure and the
 make target that measured it, and named in ``dv/known_failing.txt`` so that
-``make test`` and ``make coverage`` report it without failing. The table
-lists them.
+``make test`` and ``make coverage`` report it without failing.
 
-=============================================== ==============================================
-Test case                                       Detail
-=============================================== ==============================================
-test_reassembly_switch.on_around_segments       In the large build, CTRL.REASSEMBLY set at
-offset=-1, 0 and 1, second=append and           edge W while a one-beat segment of a flow
-apart, and the assertions of                    ahead of its expected sequence (held when
-top_reassembly_switch_large                     classed with reassembly on) is taken at W - 1,
-                                                W or W + 1, and a second one-beat segment of
-                                                the flow two edges later, gives the flow two
-                                                hole entries. The block spaces a flow's
-                                                segments by the reassembly enable of the cycle
-                                                in which the first is taken, but classes the
-                                                segment with the enable of two cycles later,
-                                                so the second segment misses the entry that
-                                                the first is creating. The reassembly checker
-                                                assertion one_entry_per_flow fails,
-                                                REASSEMBLY_STATUS shows two entries, and after
-                                                the fill the contiguous case releases nothing
-                                                until the timeout flush while the other case
-                                                reports the segments with other gap and held
-                                                flags, in another order and with other counts.
-                                                The small build spaces segments wider and
-                                                passes every case. The test switches its model
-                                                on from edge W - 1, where the block starts to
-                                                class with reassembly on. Found by reading the
-                                                ingress and confirmed by this test, and no RTL
-                                                change was tried for it in this release
-                                                (``make test-top_reassembly_switch_large``)
-=============================================== ==============================================
+No registered test case fails, so ``dv/known_failing.txt`` names none.
 
 Weaknesses
 ==========
@@ -106,21 +77,21 @@ Empty packets                                   A packet of zero bytes costs one
                                                 cycle in egress
 Mutant table                                    The first mutant run was made before the table
                                                 was committed, and so were the runs of rows 90
-                                                to 94
+                                                to 94, 111 and 112
 Timing margin                                   The clock is met by the synthesis estimate of
-                                                the layout at the slow corner, by 5 ps in the
+                                                the layout at the slow corner, by 2 ps in the
                                                 large build and 8 ps in the small build.
                                                 Synthesis trades all slack beyond the clock
                                                 for area, so these figures are what area
                                                 recovery leaves and vary by about 10 ps
                                                 between runs of unchanged logic (Damson-DPI
                                                 Results, section Slack Across the Module
-                                                Split). Both worst paths run in the record
-                                                cache, in the large build from an s1 lookup
+                                                Split). The worst path of the large build
+                                                runs in the record cache, from an s1 lookup
                                                 register of the arbiter to a link of the
-                                                waiting pool, and in the small build from a
-                                                read row register of the data store to the
-                                                count of retired ways. A synthesis of
+                                                waiting pool, and that of the small build in
+                                                the collector, from the read pointer to a
+                                                policing level. A synthesis of
                                                 the small build before the Bloom array change,
                                                 aimed at 2,400 ps and run outside the make
                                                 targets, met the clock by 136 ps for 0.2% more
@@ -329,9 +300,15 @@ Reassembly model size                           The Murphi model of the hold pip
                                                 out zero-byte segments, oversize cuts, invalid
                                                 contexts, sequence wrap, the window, the age
                                                 counter, the counters and reset, and at its
-                                                make size cannot reach the four-segment case of
-                                                DR-32 (Damson-DPI Update Protocol, section
-                                                Reassembly Model)
+                                                make size cannot reach the four-segment case
+                                                of DR-32 (Damson-DPI Update Protocol, section
+                                                Reassembly Model). It keeps the two-cycle
+                                                withhold with reassembly off and classes a
+                                                segment with the enable of its S3 cycle, so it
+                                                cannot reach the case of DR-52 either, which
+                                                the switch tests cover
+                                                (``make test-top_reassembly_switch_large``,
+                                                ``make test-top_reassembly_switch_off_large``)
 Key-write outcome in the model                  The reference model predicts whether a key
                                                 write is accepted only while the ring is empty
                                                 and no clear runs. While the engine works, the

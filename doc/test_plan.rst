@@ -74,8 +74,8 @@ was repaid gives nothing back                                                   
 Charges pending until stage 3, two at once  ingress_large (report_charges),              ``pending_repaid``, ``two_pending``
 in the large build, a diverted segment's    top_reassembly_limits
 charge dropped
-Spacing after a last beat, two cycles while ingress (report_charges), top_reassembly     --
-reassembly is active
+Spacing after a last beat, two cycles while ingress (report_charges, enable_switch),     --
+reassembly is active                        top_reassembly
 All-hit latency of the latency workload at  top_rate_match, top_rate_match_stream,       --
 20 seeds, a candidate burst and a one-beat  top_rate_match_large,
 packet, the largest reports the condition   top_rate_match_stream_large (latency
@@ -459,14 +459,29 @@ oversize flag, next segment held against    (oversize_held_segment,
 its TCP end, zero-byte segments never held  zero_byte_segments), ingress
 or joined (DR-29)                           (released_beats_through_arbiter)
 Reassembly turned off under traffic and in  top_reassembly (off_with_segments_held),     ``cover_reassembly_flush_all``,
-the cycle of a hold decision, counters and  top_reassembly_limits (off_under_traffic,    ``cover_ingress_off_join``,
-faults taken at the port, latency from      off_at_hold_decision, released_latency),     ``reassembly_turned_off``
+the cycle of a hold decision, counters and  top_reassembly_limits (off_under_traffic,    ``reassembly_turned_off``
+faults taken at the port, latency from      off_at_hold_decision, released_latency),
 scanner entry (DR-30)                       reassembly (disable_flushes_all)
-Reassembly turned on under traffic, a       top_reassembly_switch,                       --
-one-beat held segment taken from three      top_reassembly_switch_large
-cycles before to two after the write and a  (on_around_segments)
-second of its flow right behind it (fails
-in the large build, Known Issues)
+Reassembly turned on under traffic, two     top_reassembly_switch,                       --
+one-beat segments of a flow ahead of its    top_reassembly_switch_large
+sequence, contiguous or apart, the first    (on_around_segments, on_multi_beat,
+taken from three cycles before to three     on_under_pressure), ingress (enable_switch)
+after the write and the second right behind
+it, and the multi-beat and pressure forms
+of the case. A segment is held only when
+its first beat is taken two or more cycles
+after the write, and the flow takes at most
+one hole entry (DR-52)
+Reassembly turned off under traffic, a CTRL top_reassembly_switch_off,                   ``cover_ingress_off_join``
+write clearing REASSEMBLY around two        top_reassembly_switch_off_large
+one-beat segments of a flow that holds      (off_around_segments,
+segments, and a two-beat form. The flow     off_around_two_beat_segment), ingress
+keeps its order through the flush           (enable_switch)
+Reassembly turned off and on again within   top_reassembly_switch_off,                   --
+three cycles: a hold made up to three       top_reassembly_switch_off_large
+cycles after the last cycle with            (off_then_on), reassembly
+reassembly off is flushed at once, and one  (late_hold_flush)
+made later stays held
 Second hole in one flow, window limit       top_reassembly (second_hole_and_window)      ``cover_ingress_refuse_join``
 Hole-entry exhaustion                       top_reassembly (hole_entries_exhausted),     ``cover_reassembly_entries_exhausted``,
                                             top_reassembly_limits                        ``cover_ingress_refused_no_entry``
@@ -979,7 +994,7 @@ Checker                          Cover point                                   H
 \                                ``cover_ingress_hold_append``                 A contiguous segment is held behind others
 \                                ``cover_ingress_join``                        A segment joins a release
 \                                ``cover_ingress_refuse_join``                 A refused segment starts a flush of its flow
-\                                ``cover_ingress_off_join``                    A segment of a holding flow joins after reassembly is off
+\                                ``cover_ingress_off_join``                    A segment of a holding flow classed with reassembly off joins
 \                                ``cover_ingress_refused_no_entry``            A hold is refused for want of a hole entry
 \                                ``cover_ingress_refused_no_room``             A contiguous hold is refused for room
 ``dmsn_ingress_context_checker`` ``cover_ingress_behind_unchanged``            A segment behind leaves the context unchanged
