@@ -339,19 +339,19 @@ macros.
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 Build  Cells     Area (um2) Flops   fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32 Slack    Make target
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
-large  1,350,620 194,068    190,503 2,393             2,448              0               +5 ps    ``make synth``
-small  513,876   75,412     85,914  1,226             720                0               +8 ps    ``make synth``
-layout 341,054   53,165     89,713  62                0                  0               +26 ps   ``make synth-layout``
+large  1,366,925 194,823    190,506 2,393             2,448              0               +2 ps    ``make synth``
+small  513,368   75,343     85,920  1,226             720                0               +8 ps    ``make synth``
+layout 340,910   53,149     89,719  62                0                  0               +15 ps   ``make synth-layout``
 ====== ========= ========== ======= ================= ================== =============== ======== ====================================
 
 The target is a slack of at least 0 ps, and the synthesis summary fails
 ``make synth`` and ``make synth-layout`` on a negative slack. The worst path
 of the large build runs in the record cache, from an s1 lookup register of
 the arbiter to a link of the waiting pool. The worst path of the small build
-runs in the record cache, from a read row register of the data store to the
-count of retired ways. The worst path of the layout build runs in the
-collector, from the read pointer to the read data of the hit queue's RAM.
-``make synth`` took 3 min 56 s for both builds on four threads, beside other
+runs in the collector, from the read pointer to a policing level. The worst
+path of the layout build runs in the collector, from the read pointer to the
+read data of the hit queue's RAM.
+``make synth`` took 4 min 6 s for both builds on four threads, beside other
 runs on the same 8 cores. Policing added 12,500 flops (+7.0%) and 7,650 um2
 of standard cells (+4.1%) to the large build over release 1.5, and 7,780
 flops (+10.0%) and 4,610 um2 (+6.5%) to the small build. The growth is the
@@ -369,8 +369,9 @@ Formal Verification, section Split Equivalence), and synthesis flattens
 every build. The worst slack still fell from +87 to +9 ps in the large build
 and from +11 to +2 ps in the small build. The table gives the worst path of
 each build before the split, after it, and on the final sources, which add
-to the split one change in the Bloom array (section Bloom Array Parity Pick)
-and the final forms of the comparator and the reassembly buffer.
+to the split one change in the Bloom array (section Bloom Array Parity Pick),
+the final forms of the comparator and the reassembly buffer, and the
+reassembly class of ingress.
 
 ============ ===== ====== ========= ======= =============================================== ==============
 Sources      Build Slack  Cells     Flops   Worst path                                      Make target
@@ -379,8 +380,8 @@ Before split large +87 ps 1,358,897 190,436 Collector, read pointer to a policin
 Before split small +11 ps 514,523   85,901  Collector, read pointer to the hit queue's RAM  ``make synth``
 After split  large +9 ps  1,354,170 190,436 Record cache, s1 lookup to a waiting pool link  ``make synth``
 After split  small +2 ps  514,162   85,895  Bloom array, stage 3 valid to the parity event  ``make synth``
-Final        large +5 ps  1,350,620 190,503 Record cache, s1 lookup to a waiting pool link  ``make synth``
-Final        small +8 ps  513,876   85,914  Record cache, read row to the retired-way count ``make synth``
+Final        large +2 ps  1,366,925 190,506 Record cache, s1 lookup to a waiting pool link  ``make synth``
+Final        small +8 ps  513,368   85,920  Collector, read pointer to a policing level     ``make synth``
 ============ ===== ====== ========= ======= =============================================== ==============
 
 The fall is a variation of the synthesis heuristics, which any change of
@@ -465,28 +466,28 @@ The table gives the figures of every unit together.
 ======================================== ================== ========================== ====================================
 Figure                                   Target             Measured                   Make target
 ======================================== ================== ========================== ====================================
-Standard cells                           none set           466,527                    ``make pnr``
+Standard cells                           none set           466,512                    ``make pnr``
 Macros                                   none set           62                         ``make pnr``
-Area with macros                         none set           78,943 um2                 ``make pnr``
-Nets routed                              every net          480,036                    ``make pnr``
+Area with macros                         none set           78,928 um2                 ``make pnr``
+Nets routed                              every net          480,018                    ``make pnr``
 Nets left open                           0                  0                          ``make pnr``
 Router DRC violations                    0                  0                          ``make pnr``
-Worst setup slack at 400 MHz, WC / BC    >= 0               285.5 / 905.7 ps           ``make pnr``
-Worst hold slack, WC / BC                >= 0               17.4 / 10.9 ps             ``make pnr``
+Worst setup slack at 400 MHz, WC / BC    >= 0               280.4 / 897.5 ps           ``make pnr``
+Worst hold slack, WC / BC                >= 0               17.4 / 13.9 ps             ``make pnr``
 Worst hold slack from an input, WC / BC  >= 0               17.4 / 22.2 ps             ``make pnr``
-Worst hold slack to an output, WC / BC   >= 0               62.6 / 30.8 ps             ``make pnr``
+Worst hold slack to an output, WC / BC   >= 0               61.8 / 30.8 ps             ``make pnr``
 Worst reset recovery slack, WC / BC      >= 0               906.6 / 1485.2 ps          ``make pnr``
 Worst reset removal slack, WC / BC       >= 0               28.7 / 25.9 ps             ``make pnr``
 Routed units proved equal to their RTL   every unit, exit 0 15 of 15                   ``make pnr``
 ======================================== ================== ========================== ====================================
 
-The worst setup slack lies in the collector at WC and in ingress at BC. The
-worst hold slack lies in the AXI read port at WC and in the reassembly
-buffer at BC. The hold slack to an output is lowest where an input reaches
-an output through logic alone, in the comparator, ingress and the tracker.
-The call took 28 min with four cores a unit (``LAYOUT_CORES=4
-SYNTH_THREADS=3``), beside a ``make ci`` run on the same 8 cores. The table
-gives the figures of each unit (``make pnr-report``, slack in ps).
+The worst setup slack lies in ingress at both corners. The worst hold slack
+lies in the AXI read port at WC and in the reassembly buffer at BC. The hold
+slack to an output is lowest where an input reaches an output through logic
+alone, in the comparator, ingress and the tracker. The call took 21 min with
+four cores a unit (``LAYOUT_CORES=4 SYNTH_THREADS=3``), beside test runs on
+the same 8 cores. The table gives the figures of each unit (``make
+pnr-report``, slack in ps).
 
 =========== ======= ====== ========= ======= ==== === ======== ======= ======== ======= =====
 Unit        Cells   Macros Area um2  Routed  Open DRC WC setup WC hold BC setup BC hold Equiv
@@ -496,10 +497,10 @@ axi_read      3,322      0     334.2   3,761    0   0    954.1    17.4   1347.3 
 axi_read1     3,124      0     319.6   3,485    0   0    975.0    19.9   1420.6    26.9 pass
 hash         12,098      0   1,580.2  12,808    0   0   1623.6    25.8   1830.4    23.0 pass
 collector    21,194      0   3,002.9  21,483    0   0    285.5    40.6   1192.6    25.9 pass
-reassembly   15,893     16   5,848.3  16,662    0   0    688.2    56.8   1575.9    10.9 pass
+reassembly   15,740     16   5,830.7  16,510    0   0    662.5    57.5   1578.1    13.9 pass
 regs         50,337      0   8,397.9  51,559    0   0    890.7    69.1   1556.5    30.5 pass
 command      20,525      0   2,696.8  21,482    0   0    863.0    48.8   1220.3    33.0 pass
-ingress      22,293      8   4,757.1  23,799    0   0    317.3    55.8    905.7    14.4 pass
+ingress      22,431      8   4,760.3  23,933    0   0    280.4    61.7    897.5    15.0 pass
 compare      25,083      0   3,206.6  27,213    0   0   1187.0    39.6   1391.8    22.2 pass
 release      20,935      0   3,011.7  21,302    0   0   1330.2    49.1   1668.5    25.4 pass
 tracker      28,628      4   4,729.2  29,208    0   0    871.7    60.4   1405.0    28.5 pass

@@ -73,8 +73,7 @@ and judges each result as `make test` does. Python packages are listed in
 `dv/requirements.txt`. On the final sources it passed in a clean clone in
 46 minutes on 8 cores, 8 minutes of lint, mutants and formal and 38 of
 coverage, against an aim of half an hour (35 minutes one commit earlier,
-when the machine ran faster). One test,
-`top_reassembly_switch_large`, fails as a listed known issue.
+when the machine ran faster).
 
 | Target           | What it does                                                                |
 |------------------|-----------------------------------------------------------------------------|
@@ -108,10 +107,10 @@ the make targets beside them.
 | Latency with misses, DRAM at 250 cycles | small / large | <= 548 cycles | 306 / 304 | `make test-top_figures`, `make test-top_figures_large` |
 | Candidates retired a cycle, every position a match | small / large | >= 1, none lost | 1.000 / 1.000, none lost | `make test-top_figures`, `make test-top_figures_large` |
 | Cycles of an ADD (large: descriptor read to interrupt) | small / large | <= 32 | 20 / 23 | `make test-add_cost`, `make test-top_parity_figures_large` |
-| Worst setup slack at 400 MHz, synthesis | small / large | >= 0 ps | +8 / +5 ps | `make synth` |
-| Worst setup slack at 400 MHz, layout by unit, WC / BC | layout | >= 0 ps | 285.5 / 905.7 ps | `make pnr` |
-| Worst hold slack, layout by unit, port paths included, WC / BC | layout | >= 0 ps | 17.4 / 10.9 ps | `make pnr` |
-| Nets left open, router DRC violations | layout | 0, 0 | 0 of 480,036, 0 | `make pnr` |
+| Worst setup slack at 400 MHz, synthesis | small / large | >= 0 ps | +8 / +2 ps | `make synth` |
+| Worst setup slack at 400 MHz, layout by unit, WC / BC | layout | >= 0 ps | 280.4 / 897.5 ps | `make pnr` |
+| Worst hold slack, layout by unit, port paths included, WC / BC | layout | >= 0 ps | 17.4 / 13.9 ps | `make pnr` |
+| Nets left open, router DRC violations | layout | 0, 0 | 0 of 480,018, 0 | `make pnr` |
 | Line / branch coverage | all | >= 90% | 99.6% / 99.5% | `make coverage` |
 | Cover points hit | all | every one | 216 of 216 | `make coverage` |
 | Mutant rows killed or proved equivalent | all | 30, at most 2 waived | 97 rows, 80 killed, 15 equivalent, 2 waived | `make mutants` |
