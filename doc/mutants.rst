@@ -97,6 +97,8 @@ Placed on the lines of rows 28, 72, 75 and 74         90, 92 to   4
 ``--since`` 1.5: collector 6, ingress 1               96 to 102   7
 ``--since`` 1.5: regs 1, release 1, bloom 1           103 to 105  3
 ``--lines`` and ``--kind``, for rows 2, 7, 11, 29, 44  106 to 110  5
+``--since`` the acceptance enable: ingress 2          111 to 112  2
+``--since`` the late flush-all: reassembly 1          113         1
 ===================================================== =========== ============
 
 The register counts of the 1.1 and 1.4 draws gave one row, not two. The five
@@ -400,6 +402,78 @@ within ``make ci`` in a clean clone of these sources, with ``JOBS=4``
 beside formal, then ended with ``97 passed, 0 failed``: 80 killed, 15
 counted as proved with their digests matching and 2 waived.
 
+The ingress was then changed to class a segment with the reassembly enable
+of the cycle that accepted its first beat, carried to stage 3, in place of
+the enable of the cycle in which the segment reaches stage 3. The change
+rewrote the class of the flow context in ``dmsn_flow_context.sv`` and the
+join of a held flow with reassembly off in ``dmsn_ingress_hold.sv``. No
+row's text changed. Rows 111 and 112 were drawn on the new lines with
+``python3 scripts/mutants.py draw --since 1d71ae4 --file
+rtl/front/dmsn_ingress.sv --file rtl/front/dmsn_ingress_hold.sv --file
+rtl/front/dmsn_flow_context.sv ingress:2:ingress_large`` on the uncommitted
+sources. These two lines were the only candidates, one control and one data
+line, because the rest of the change is a renamed port, its connections and
+a wire with no operator. The rows name the large-build ingress test, because
+the fault that the change repairs, two hole entries for one flow, occurred in
+the large build.
+
+The two rows were written to the table before either ran. They and the
+other rows of the ingress unit that are not proved (1, 3, 4, 49 to 52, 54,
+56, 59, 102 and 106) were run with ``python3 scripts/mutants.py run --jobs 2
+--ids ...`` on a copy of the work tree that held the change, on which the
+unmutated ``ingress`` and ``ingress_large`` tests pass. All 14 were killed.
+Proof 57, which reads the three changed files, was run again and passes, and
+its digest was updated (section `Equivalence Proofs`_). No proof reads a
+checker file, and the digests of every other proof still match.
+
+The whole table was then run with ``make mutants JOBS=2`` on a later copy of
+the work tree, which also held the ``enable_switch`` cases of the ingress
+test, after the unmutated test of every row had passed on that copy. It took
+10 min 18 s beside other runs on the same 8 cores and ended with ``99
+passed, 0 failed``: 82 killed, 15 counted as proved with their digests
+matching and 2 waived. Row 111 makes every segment of a flow that holds
+segments flush them and join, also with reassembly on, and fails 12 of the
+28 ``ingress_large`` cases, among them the seven ``enable_switch`` cases that
+turn reassembly on. Row 112 classes every stage-3 cycle while the carried
+enable is set, and the first beat of every found stream segment while it is
+clear. It fails 17 cases, among them the seven ``enable_switch`` cases that
+turn reassembly off.
+
+The reassembly buffer was then changed to keep its flush-all for the three
+cycles (``LATE_HOLD_CYCLES``) after any cycle with reassembly off, because a
+segment classed before the turn-off can make its hold that late. Row 113 was
+drawn on the new lines with ``python3 scripts/mutants.py draw --since
+4935972~1 --file rtl/front/dmsn_reassembly.sv reassembly:1:reassembly``.
+The flush-all term (``assign flush_all = !regs_config.reassembly_enable ||
+(off_history_q != '0);``) was the only candidate, a control line. The shift
+of the turn-off history has none of the listed operators to the right of its
+arrow, and the release start names ``flush_all`` on a line of its own. The
+row names the small-build test, as every other row of the unit does, because
+the window is three cycles in every build.
+
+Row 113 was written to the table before it ran. It and the other rows of the
+reassembly unit that are not proved (43, 45, 46 and 110) were run with
+``python3 scripts/mutants.py run --ids 43 45 46 110 113 --jobs 2`` on a copy
+of the work tree whose RTL and reassembly bench were those committed with the
+change and the ``late_hold_flush`` case. The unmutated ``reassembly`` test
+passes all 13 cases on the same tree. All five rows were killed. Row 113
+inverts the window, so with reassembly on and no turn-off in the three cycles
+before, every held entry is flushed two cycles after it is made, and it fails
+all 13 cases. Rows 43 and 46 also fail all 13 cases, row 110 fails
+``lines_exhausted`` and ``descriptors_exhausted``, and row 45 passes every
+case but fails the checker assertion ``releasing_only_valid``.
+
+Proofs 47 and 48, whose digests include ``dmsn_reassembly.sv``, reported
+themselves out of date and were run again. Both pass, and their digests were
+updated. The history register of the window is reset and reads neither
+mutated flop, so the argument of section `Equivalence Proofs`_ still holds.
+The runner's digest check of the 15 proved rows, ``python3
+scripts/mutants.py run --ids N ... --equivalent N ...`` with the rows of
+``MUTANT_EQUIVALENT``, then ended with ``15 passed, 0 failed``, and the line
+of every one of the 100 rows that the table now holds is found. The whole
+table was last run in full before this draw, so the 100 rows have not been
+run together.
+
 The ``make mutants`` run of release 1.4, in ``make ci`` of a clean clone on
 8 cores, covered the 71 rows of the table: 60 killed, 9 proved equivalent and
 2 waived.
@@ -422,113 +496,116 @@ from unknown values, after which ``python3 scripts/mutants.py run ingress``
 killed rows 1, 3, 4 and 49 to 52. The table gives each row's outcome.
 
 
-==== ========== ========================================= ==============================
-Id   Test       Line                                      Outcome
-==== ========== ========================================= ==============================
-1    ingress    ``front/dmsn_flow_context.sv:248``        Killed
-3    ingress    ``front/dmsn_ingress.sv:135``             Killed
-4    ingress    ``front/dmsn_flow_context.sv:198``        Killed
-5    window     ``front/dmsn_window.sv:47``               Killed
-6    window     ``front/dmsn_window.sv:60``               Equivalent, proved
-8    hash       ``front/dmsn_hash.sv:63``                 Killed (``idle_after_reset``)
-9    bloom      ``front/dmsn_bloom_write.sv:160``         Killed
-10   bloom      ``front/dmsn_bloom_write.sv:155``         Killed
-12   collector  ``front/dmsn_collector.sv:115``           Killed
-15   history    ``back/dmsn_history.sv:103``              Equivalent, proved
-16   history    ``back/dmsn_history.sv:296``              Waived
-17   tracker    ``back/dmsn_tracker_entries.sv:471``      Killed
-18   tracker    ``back/dmsn_tracker.sv:167``              Killed
-19   tracker    ``back/dmsn_tracker.sv:225``              Killed
-20   compare    ``back/dmsn_compare.sv:301``              Killed
-21   compare    ``back/dmsn_compare.sv:94``               Killed
-22   release    ``back/dmsn_reorder.sv:334``              Killed
-23   release    ``back/dmsn_reorder.sv:219``              Killed
-24   release    ``back/dmsn_egress.sv:268``               Killed
-25   command    ``control/dmsn_command_fetch.sv:79``      Killed
-26   command    ``control/dmsn_command_fetch.sv:200``     Killed
-27   regs       ``control/dmsn_regs.sv:419``              Killed
-31   axi_read   ``control/dmsn_axi_read.sv:132``          Killed
-32   collector  ``front/dmsn_collector.sv:114``           Killed
-33   hash       ``front/dmsn_hash.sv:120``                Killed
-34   hash       ``front/dmsn_hash.sv:114``                Killed
-35   bloom      ``front/dmsn_bloom_write.sv:198``         Killed
-36   bloom      ``front/dmsn_bloom_write.sv:164``         Killed
-37   command    ``control/dmsn_command_filter.sv:59``     Killed
-38   command    ``control/dmsn_command.sv:91``            Killed
-39   command    ``control/dmsn_command_filter.sv:150``    Killed
-40   command    ``control/dmsn_command.sv:462``           Killed
-41   regs       ``control/dmsn_regs.sv:505``              Killed
-42   regs       ``control/dmsn_regs.sv:428``              Killed
-43   reassembly ``front/dmsn_reassembly_reader.sv:188``   Killed
-45   reassembly ``front/dmsn_reassembly.sv:418``          Killed
-46   reassembly ``front/dmsn_reassembly_reader.sv:300``   Killed
-47   reassembly ``front/dmsn_reassembly.sv:144``          Equivalent, proved
-48   reassembly ``front/dmsn_reassembly.sv:354``          Equivalent, proved
-49   ingress    ``front/dmsn_ingress.sv:648``             Killed
-50   ingress    ``front/dmsn_ingress.sv:197``             Killed
-51   ingress    ``front/dmsn_ingress.sv:675``             Killed
-52   ingress    ``front/dmsn_flow_context.sv:411``        Killed
-53   regs       ``control/dmsn_regs.sv:288``              Killed
-54   ingress    ``front/dmsn_rate_match.sv:136``          Killed
-55   ingress    ``front/dmsn_rate_match.sv:155``          Equivalent, proved
-56   ingress    ``front/dmsn_rate_match.sv:139``          Killed
-57   ingress    ``front/dmsn_ingress.sv:271``             Equivalent in the small build,
-                                                          proved
-58   ingress    ``front/dmsn_rate_match.sv:92``           Equivalent, proved
-59   ingress    ``front/dmsn_rate_match.sv:173``          Killed
-60   collector  ``front/dmsn_collector.sv:253``           Killed
-62   release    ``back/dmsn_egress.sv:560``               Killed
-63   release    ``back/dmsn_egress.sv:567``               Killed
-64   tracker    ``back/dmsn_tracker_entries.sv:430``      Equivalent, proved
-65   tracker    ``back/dmsn_tracker_entries.sv:445``      Killed
-66   bloom      ``front/dmsn_bloom_scrub.sv:99``          Killed
-67   bloom      ``front/dmsn_bloom.sv:558``               Killed
-68   bloom      ``front/dmsn_bloom_write.sv:177``         Killed
-69   bloom      ``front/dmsn_bloom_scrub.sv:124``         Killed
-70   cache      ``back/dmsn_cache_report.sv:124``         Killed
-71   cache      ``back/dmsn_cache_scrub.sv:64``           Killed
-73   cache      ``back/dmsn_cache.sv:344``                Killed
-76   command    ``control/dmsn_command_filter.sv:271``    Waived
-77   command    ``control/dmsn_command.sv:255``           Killed
-78   regs       ``control/dmsn_regs.sv:343``              Killed
-79   cache      ``back/dmsn_cache.sv:260``                Killed
-80   cache      ``back/dmsn_cache.sv:817``                Killed
-81   cache      ``back/dmsn_cache_fills.sv:138``          Equivalent, proved
-82   cache      ``back/dmsn_cache.sv:306``                Killed
-83   cache      ``back/dmsn_cache.sv:261``                Equivalent in the two-channel
-                                                          builds, proved
-84   cache      ``back/dmsn_cache.sv:818``                Killed
-85   cache      ``back/dmsn_cache.sv:266``                Killed
-86   cache      ``back/dmsn_cache.sv:850``                Killed
-                                                          (``scrub_tag_stays_cleared``)
-87   axi_read   ``control/dmsn_axi_read.sv:146``          Killed
-88   axi_read   ``control/dmsn_axi_read.sv:210``          Killed
-89   regs       ``control/dmsn_regs.sv:345``              Equivalent in the two-channel
-                                                          builds, proved
-90   cache      ``back/dmsn_cache_fills.sv:141``          Killed
-91   cache      ``back/dmsn_cache_fills.sv:123``          Killed
-92   cache      ``back/dmsn_cache.sv:294``                Killed
-93   regs       ``control/dmsn_regs.sv:461``              Killed
-94   regs       ``control/dmsn_regs.sv:101``              Equivalent, proved
-95   collector  ``front/dmsn_collector.sv:290``           Killed
-96   collector  ``front/dmsn_police.sv:128``              Killed
-97   collector  ``front/dmsn_police.sv:311``              Killed
-98   collector  ``front/dmsn_police_count.sv:78``         Killed
-99   collector  ``front/dmsn_police_count.sv:31``         Equivalent, proved
-100  collector  ``front/dmsn_collector.sv:225``           Killed
-101  collector  ``front/dmsn_collector.sv:302``           Killed
-102  ingress    ``front/dmsn_ingress_police.sv:126``      Killed (checker assertion)
-103  regs       ``control/dmsn_regs_police.sv:85``        Killed
-104  release    ``back/dmsn_release.sv:87``               Equivalent under the flag
-                                                          order, proved
-105  bloom      ``front/dmsn_bloom.sv:456``               Killed
-106  ingress    ``front/dmsn_ingress.sv:280``             Killed
-107  hash       ``front/dmsn_hash.sv:136``                Equivalent, proved on the
-                                                          layout build
-108  bloom      ``front/dmsn_bloom.sv:177``               Killed
-109  cache      ``back/dmsn_cache_waits.sv:72``           Killed
-110  reassembly ``front/dmsn_reassembly.sv:643``          Killed
-==== ========== ========================================= ==============================
+==== ============= ========================================= ==============================
+Id   Test          Line                                      Outcome
+==== ============= ========================================= ==============================
+1    ingress       ``front/dmsn_flow_context.sv:248``        Killed
+3    ingress       ``front/dmsn_ingress.sv:135``             Killed
+4    ingress       ``front/dmsn_flow_context.sv:198``        Killed
+5    window        ``front/dmsn_window.sv:47``               Killed
+6    window        ``front/dmsn_window.sv:60``               Equivalent, proved
+8    hash          ``front/dmsn_hash.sv:63``                 Killed (``idle_after_reset``)
+9    bloom         ``front/dmsn_bloom_write.sv:160``         Killed
+10   bloom         ``front/dmsn_bloom_write.sv:155``         Killed
+12   collector     ``front/dmsn_collector.sv:115``           Killed
+15   history       ``back/dmsn_history.sv:103``              Equivalent, proved
+16   history       ``back/dmsn_history.sv:296``              Waived
+17   tracker       ``back/dmsn_tracker_entries.sv:471``      Killed
+18   tracker       ``back/dmsn_tracker.sv:167``              Killed
+19   tracker       ``back/dmsn_tracker.sv:225``              Killed
+20   compare       ``back/dmsn_compare.sv:301``              Killed
+21   compare       ``back/dmsn_compare.sv:94``               Killed
+22   release       ``back/dmsn_reorder.sv:334``              Killed
+23   release       ``back/dmsn_reorder.sv:219``              Killed
+24   release       ``back/dmsn_egress.sv:268``               Killed
+25   command       ``control/dmsn_command_fetch.sv:79``      Killed
+26   command       ``control/dmsn_command_fetch.sv:200``     Killed
+27   regs          ``control/dmsn_regs.sv:419``              Killed
+31   axi_read      ``control/dmsn_axi_read.sv:132``          Killed
+32   collector     ``front/dmsn_collector.sv:114``           Killed
+33   hash          ``front/dmsn_hash.sv:120``                Killed
+34   hash          ``front/dmsn_hash.sv:114``                Killed
+35   bloom         ``front/dmsn_bloom_write.sv:198``         Killed
+36   bloom         ``front/dmsn_bloom_write.sv:164``         Killed
+37   command       ``control/dmsn_command_filter.sv:59``     Killed
+38   command       ``control/dmsn_command.sv:91``            Killed
+39   command       ``control/dmsn_command_filter.sv:150``    Killed
+40   command       ``control/dmsn_command.sv:462``           Killed
+41   regs          ``control/dmsn_regs.sv:505``              Killed
+42   regs          ``control/dmsn_regs.sv:428``              Killed
+43   reassembly    ``front/dmsn_reassembly_reader.sv:188``   Killed
+45   reassembly    ``front/dmsn_reassembly.sv:418``          Killed
+46   reassembly    ``front/dmsn_reassembly_reader.sv:300``   Killed
+47   reassembly    ``front/dmsn_reassembly.sv:144``          Equivalent, proved
+48   reassembly    ``front/dmsn_reassembly.sv:354``          Equivalent, proved
+49   ingress       ``front/dmsn_ingress.sv:648``             Killed
+50   ingress       ``front/dmsn_ingress.sv:197``             Killed
+51   ingress       ``front/dmsn_ingress.sv:675``             Killed
+52   ingress       ``front/dmsn_flow_context.sv:411``        Killed
+53   regs          ``control/dmsn_regs.sv:288``              Killed
+54   ingress       ``front/dmsn_rate_match.sv:136``          Killed
+55   ingress       ``front/dmsn_rate_match.sv:155``          Equivalent, proved
+56   ingress       ``front/dmsn_rate_match.sv:139``          Killed
+57   ingress       ``front/dmsn_ingress.sv:271``             Equivalent in the small build,
+                                                             proved
+58   ingress       ``front/dmsn_rate_match.sv:92``           Equivalent, proved
+59   ingress       ``front/dmsn_rate_match.sv:173``          Killed
+60   collector     ``front/dmsn_collector.sv:253``           Killed
+62   release       ``back/dmsn_egress.sv:560``               Killed
+63   release       ``back/dmsn_egress.sv:567``               Killed
+64   tracker       ``back/dmsn_tracker_entries.sv:430``      Equivalent, proved
+65   tracker       ``back/dmsn_tracker_entries.sv:445``      Killed
+66   bloom         ``front/dmsn_bloom_scrub.sv:99``          Killed
+67   bloom         ``front/dmsn_bloom.sv:558``               Killed
+68   bloom         ``front/dmsn_bloom_write.sv:177``         Killed
+69   bloom         ``front/dmsn_bloom_scrub.sv:124``         Killed
+70   cache         ``back/dmsn_cache_report.sv:124``         Killed
+71   cache         ``back/dmsn_cache_scrub.sv:64``           Killed
+73   cache         ``back/dmsn_cache.sv:344``                Killed
+76   command       ``control/dmsn_command_filter.sv:271``    Waived
+77   command       ``control/dmsn_command.sv:255``           Killed
+78   regs          ``control/dmsn_regs.sv:343``              Killed
+79   cache         ``back/dmsn_cache.sv:260``                Killed
+80   cache         ``back/dmsn_cache.sv:817``                Killed
+81   cache         ``back/dmsn_cache_fills.sv:138``          Equivalent, proved
+82   cache         ``back/dmsn_cache.sv:306``                Killed
+83   cache         ``back/dmsn_cache.sv:261``                Equivalent in the two-channel
+                                                             builds, proved
+84   cache         ``back/dmsn_cache.sv:818``                Killed
+85   cache         ``back/dmsn_cache.sv:266``                Killed
+86   cache         ``back/dmsn_cache.sv:850``                Killed
+                                                             (``scrub_tag_stays_cleared``)
+87   axi_read      ``control/dmsn_axi_read.sv:146``          Killed
+88   axi_read      ``control/dmsn_axi_read.sv:210``          Killed
+89   regs          ``control/dmsn_regs.sv:345``              Equivalent in the two-channel
+                                                             builds, proved
+90   cache         ``back/dmsn_cache_fills.sv:141``          Killed
+91   cache         ``back/dmsn_cache_fills.sv:123``          Killed
+92   cache         ``back/dmsn_cache.sv:294``                Killed
+93   regs          ``control/dmsn_regs.sv:461``              Killed
+94   regs          ``control/dmsn_regs.sv:101``              Equivalent, proved
+95   collector     ``front/dmsn_collector.sv:290``           Killed
+96   collector     ``front/dmsn_police.sv:128``              Killed
+97   collector     ``front/dmsn_police.sv:311``              Killed
+98   collector     ``front/dmsn_police_count.sv:78``         Killed
+99   collector     ``front/dmsn_police_count.sv:31``         Equivalent, proved
+100  collector     ``front/dmsn_collector.sv:225``           Killed
+101  collector     ``front/dmsn_collector.sv:302``           Killed
+102  ingress       ``front/dmsn_ingress_police.sv:126``      Killed (checker assertion)
+103  regs          ``control/dmsn_regs_police.sv:85``        Killed
+104  release       ``back/dmsn_release.sv:87``               Equivalent under the flag
+                                                             order, proved
+105  bloom         ``front/dmsn_bloom.sv:456``               Killed
+106  ingress       ``front/dmsn_ingress.sv:280``             Killed
+107  hash          ``front/dmsn_hash.sv:136``                Equivalent, proved on the
+                                                             layout build
+108  bloom         ``front/dmsn_bloom.sv:177``               Killed
+109  cache         ``back/dmsn_cache_waits.sv:72``           Killed
+110  reassembly    ``front/dmsn_reassembly.sv:643``          Killed
+111  ingress_large ``front/dmsn_ingress_hold.sv:65``         Killed
+112  ingress_large ``front/dmsn_flow_context.sv:403``        Killed
+113  reassembly    ``front/dmsn_reassembly.sv:398``          Killed
+==== ============= ========================================= ==============================
 
 The file paths in the table are relative to ``rtl/``, and the line numbers
 are those recorded in the rows. Row 2's line, the free-tag count update, was
@@ -633,18 +710,21 @@ submodules from the same files. A scratch run of proof 94 on the killed row
 top's logic. A first run of proof 94 with the whole register block had
 proved 3,224 of 16,055 partitions after 16 minutes and was stopped. The
 table gives the latest runs, made on the formatted sources one proof at a
-time with ``--jobs 3``. The size is the number of eqy partitions, or the
-depth of the SymbiYosys job.
+time with ``--jobs 3``, except proof 57, which was run again after the
+ingress began to class a segment with the enable of its acceptance cycle, and
+proofs 47 and 48, which were run again with ``--jobs 2`` after the reassembly
+flush-all was extended.
+The size is the number of eqy partitions, or the depth of the SymbiYosys job.
 
 ==== ======================== ============================ ========== ====== ===========
 Id   Module                   Proof                        Size       Result Time
 ==== ======================== ============================ ========== ====== ===========
 6    ``dmsn_window``          ``formal/mutants/m6.eqy``    146        PASS   6 s
 15   ``dmsn_history``         ``formal/mutants/m15.eqy``   8,036      PASS   10 min 36 s
-47   ``dmsn_reassembly``      ``formal/mutants/m47.sby``   depth 4    PASS   2 s
-48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   depth 4    PASS   2 s
+47   ``dmsn_reassembly``      ``formal/mutants/m47.sby``   depth 4    PASS   1 s
+48   ``dmsn_reassembly``      ``formal/mutants/m48.sby``   depth 4    PASS   1 s
 55   ``dmsn_rate_match``      ``formal/mutants/m55.eqy``   50         PASS   15 s
-57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   depth 3    PASS   3 s
+57   ``dmsn_ingress`` small   ``formal/mutants/m57.sby``   depth 3    PASS   1 s
 58   ``dmsn_rate_match``      ``formal/mutants/m58.eqy``   50         PASS   14 s
 64   ``dmsn_tracker_entries`` ``formal/mutants/m64.sby``   depth 3    PASS   1 s
 81   ``dmsn_cache_fills``     ``formal/mutants/m81.eqy``   2,435      PASS   3 min 11 s
