@@ -267,10 +267,7 @@ Measured Figures
 The figures below were measured by the coverage step of ``make ci``, run
 through ``.ci/run`` with an empty HOME in a clean clone of the final sources
 on 8 cores. All registered tests were run on Verilator from a random start
-in 150 runs, which passed 776 cases with none failed. The six cases and the
-assertion entry of ``top_reassembly_switch_large`` that
-``dv/known_failing.txt`` names failed as listed (Damson-DPI Known Issues,
-section Failing Tests and Missed Targets).
+in 152 runs, which passed 945 cases with none failed.
 
 The table gives the totals of ``verilator_coverage``. The per-unit figures
 are 100% for lines and branches except in the units named below it.

@@ -241,22 +241,28 @@ Backdoor loads and the holds-bits flags         The figure tests preload filters
                                                 (``make test-top_attack_large``)
 Continuous integration time                     Every run of more than about 5 CPU-minutes is
                                                 split into parts by case or by a group of five
-                                                seeds, and the top-level environment writes
-                                                the input valid only when it changes. The
-                                                longest run took 425 s of CPU in the final
-                                                ``make ci`` and the coverage step 2,250 s on 8
-                                                cores, after lint, elaboration, mutants and
-                                                formal in about 8 minutes (307 s, 1,813 s and
-                                                5 minutes in a run one commit earlier, when
-                                                the machine ran faster). The run is bound by
-                                                its total CPU time (15,733 s of tests and
-                                                1,629 s of model builds), so ``make ci`` stays
-                                                above the half-hour aim by 5 to 16 minutes,
-                                                and on a 2-core machine it would take two to
-                                                two and a half hours, at the limit of
-                                                continuous integration (``make ci``,
-                                                Damson-DPI Results, section Continuous
-                                                Integration Time)
+                                                seeds, except the four reassembly switch runs,
+                                                and the top-level environment writes the input
+                                                valid only when it changes. The final ``make
+                                                ci`` took 53 min 44 s, 24 minutes above the
+                                                half-hour aim: lint, elaboration, mutants and
+                                                formal in about 7 minutes and the coverage step
+                                                2,805 s on 8 cores. The run is bound by its
+                                                total CPU time (18,898 s of tests and 1,658 s
+                                                of model builds), and on a 2-core machine it
+                                                would take about three hours, past the limit of
+                                                continuous integration. The reassembly switch
+                                                tests take about 2,960 s of it, the longest
+                                                1,308 s in one run
+                                                (``top_reassembly_switch_off_large``). On
+                                                Verilator they run five to six times longer
+                                                than on the simulator of ``make test``, where
+                                                the large-build runs took 174 s and 205 s. The
+                                                cause, likely their per-cycle port monitor and
+                                                status reads, was not traced, and they were
+                                                not split into parts
+                                                (``make ci``, Damson-DPI Results, section
+                                                Continuous Integration Time)
 Clock written at once                           Writing the clock at once on Verilator saved
                                                 about a quarter of the CPU time of the
                                                 top-level runs, but the unit test

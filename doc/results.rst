@@ -640,26 +640,22 @@ Continuous Integration Time
 
 ``make ci`` was run through ``.ci/run`` with an empty HOME in a clean clone
 of the final sources on 8 cores, with no other job of the project running.
-It passed in 45 min 43 s. Lint and elaboration, mutants (97 passed, 0
-failed) and formal took about 8 minutes, and coverage passed 776 cases in
-its 150 runs, with the seven listed known failures of
-``top_reassembly_switch_large``. The table gives the stage times.
+It passed in 53 min 44 s. Lint and elaboration, mutants (100 passed, 0
+failed) and formal took about 7 minutes, and coverage passed 945 cases in
+its 152 runs with none failed. The table gives the stage times.
 
 ============================== ============== ================
 Stage                          Time           Make target
 ============================== ============== ================
-Lint, elab, mutants, formal    about 8 min    ``make ci``
-Coverage, models built         2,250 s        ``make ci``
+Lint, elab, mutants, formal    about 7 min    ``make ci``
+Coverage, models built         2,805 s        ``make ci``
 ============================== ============== ================
 
-The coverage step spent 15,733 s of CPU time on its test runs and 1,629 s on
-its model builds. Its longest run,
-``top_parity_figures_large.filter_scrub_full_load``, took 425 s of CPU, and
-three others took over 300 s (``top_reassembly_random_large.reordered_traffic``,
-``top_reassembly_switch_large`` and
-``top_parity_figures.filter_scrub_full_load``). The same run one commit
-earlier, which differed only in the order in which coverage starts its runs,
-passed in 35 min 18 s with 12,696 s of test CPU time and a longest run of
-307 s, so the machine's speed varied by about a quarter between the two.
-Damson-DPI Known Issues, section Weaknesses, gives the reasons that the aim
-is missed.
+The coverage step spent 18,898 s of CPU time on its test runs and 1,658 s on
+its model builds. Its longest runs are the reassembly switch tests:
+``top_reassembly_switch_off_large`` took 1,308 s of CPU,
+``top_reassembly_switch_large`` 882 s, ``top_reassembly_switch_off`` 470 s and
+``top_reassembly_switch`` 302 s, together about 2,960 s. The next longest,
+``top_parity_figures_large.filter_scrub_full_load``, took 416 s. Damson-DPI
+Known Issues, section Weaknesses, gives the reasons that the aim is
+missed.

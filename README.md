@@ -71,9 +71,8 @@ The test command is `make ci`, which continuous integration runs through
 `.ci/run`. Its coverage step runs every registered test once on Verilator
 and judges each result as `make test` does. Python packages are listed in
 `dv/requirements.txt`. On the final sources it passed in a clean clone in
-46 minutes on 8 cores, 8 minutes of lint, mutants and formal and 38 of
-coverage, against an aim of half an hour (35 minutes one commit earlier,
-when the machine ran faster).
+54 minutes on 8 cores, 7 minutes of lint, mutants and formal and 47 of
+coverage, against an aim of half an hour.
 
 | Target           | What it does                                                                |
 |------------------|-----------------------------------------------------------------------------|
@@ -113,7 +112,7 @@ the make targets beside them.
 | Nets left open, router DRC violations | layout | 0, 0 | 0 of 480,018, 0 | `make pnr` |
 | Line / branch coverage | all | >= 90% | 99.6% / 99.5% | `make coverage` |
 | Cover points hit | all | every one | 216 of 216 | `make coverage` |
-| Mutant rows killed or proved equivalent | all | 30, at most 2 waived | 97 rows, 80 killed, 15 equivalent, 2 waived | `make mutants` |
+| Mutant rows killed or proved equivalent | all | 30, at most 2 waived | 100 rows, 83 killed, 15 equivalent, 2 waived | `make mutants` |
 | Formal proofs | layout | proved | Tracker, release, filter scrub, cache fill and policing safety proved. 3 progress and 12 reassembly properties bounded only | `make formal` |
 
 Every other figure, with the synthesis and layout tables, is given in
